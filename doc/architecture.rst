@@ -1,0 +1,179 @@
+Microarchitecture
+=================
+
+Eggplant-BGS takes the ISP's 4:2:2 stream at one pixel per clock, reads each
+pixel pair's mixture record from DRAM a line ahead, classifies and updates the
+pixel in a fixed-latency engine, writes the record back in place and sends the
+pixel on to the output stream. Everything runs on one clock (``clk``) with one
+active-low asynchronous reset (``rst_n``), released through ``egb_reset_sync``.
+There are no clock-domain crossings.
+
+::
+
+  s_axis_video -> frame_ctrl (FIFO, checks, line map, zones) -> engine -> out -> m_axis_video
+                     |   ^ line done          |    ^    |  \
+                     |   |                    |    |    |   +-> tracker (gain for next frame)
+   apb -> regs <-----+   |           records  |    |    v
+                         |                    |    |  writeback -> m_axi_model AW/W/B
+                         +------------------- | -- | ----+
+                                              |    |     | fence
+                                  m_axi_model AR/R -> fetch
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Module
+     - Unit
+     - Contents
+   * - ``egb_frame_ctrl``
+     - frame controller and input stage
+     - input FIFO (4,096 pixels), overflow drop and count, line and frame
+       length checks and recovery, start of frame and config commit, zone
+       flag lookup, line initialization map, bypass routing
+   * - ``egb_fetch``
+     - model fetch DMA
+     - raster-order reads of pair records, bursts of up to 16 beats split at
+       4 KB, up to ``FETCH_OUTSTANDING`` bursts in flight, 64 KB record
+       buffer, in-order delivery, read error marking, fence gate
+   * - ``egb_engine``
+     - mixture match and update engine
+     - gain rescale, match, background decision, weight, mean and variance
+       update, replacement, renormalization, sort, chroma, initialization,
+       packing; fixed latency, one pixel per clock
+   * - ``egb_tracker``
+     - illumination tracker
+     - log-ratio histogram of stable pixels, majority test, divider in
+       blanking, dead band and clamp, gain for the next frame
+   * - ``egb_writeback``
+     - model writeback DMA
+     - write combining into 64-byte beats and 1 KB bursts split at 4 KB, up
+       to 16 bursts in flight, B tracking, line completion and the fence
+       watermark
+   * - ``egb_out``
+     - output stage
+     - chain entry FIFO, cut-line completion, bypass mux, AXI4-Stream manager
+       with a skid buffer
+   * - ``egb_regs``
+     - register file
+     - APB4 subordinate, shadow and active copies, commit at start of frame,
+       interrupt status and enable, error counters, gain readback
+
+Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``,
+FIFOs through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every
+unit has a bound checker module in ``rtl/chk`` that holds its concurrent
+assertions.
+
+Frame snapshots
+---------------
+
+The frame controller commits the shadow registers when it pops a start of
+frame from its FIFO, and keeps two snapshots (``egb_snap_t``) indexed by frame
+parity. Every beat carries the parity of its frame. The engine copies the
+snapshot of a parity into its own slot when it issues the first pixel of that
+frame, and it never issues a start of frame of parity ``p`` while a beat of
+parity ``p`` is still in its pipeline. The writeback and the tracker copy the
+engine's slot (``eng_snap``) when they take the first record or sample of a
+frame. Units behind the chain entry FIFO take what they need from the result
+beats themselves.
+
+The snapshot carries the frame sequence number (``seq``, 8 bits, incremented
+per frame), ``invalidate`` (every line of the map was set at this commit) and
+``geom_change`` (base, width or height differs from the previous model frame,
+or the previous frame was a bypass frame).
+
+Unit interfaces
+---------------
+
+Names follow ``source_destination_meaning``. A valid/ready pair transfers when
+both are high in the same cycle. Credit interfaces start full after reset and
+return one credit per freed entry in a one-cycle pulse.
+
+Frame controller to engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fc_eng_valid``, ``fc_eng_ready``, ``fc_eng_pix`` (``egb_pix_t``). One beat
+per pixel in raster order, padding pixels included (``pad``), or a cut marker
+(``cut`` set, no pixel) after the last pixel of a frame that a start of frame
+cut short. ``sof`` marks the first pixel of a frame, ``eol`` the last of a line
+and ``eof`` the last of a frame. ``init`` is set when the pixel's line is
+marked in the line map or a zone holding the pixel has a reset pending;
+``freeze`` when an enabled zone holding it is frozen. ``fc_snap[2]`` holds the
+snapshots by parity.
+
+Fetch to engine
+~~~~~~~~~~~~~~~
+
+``fetch_eng_valid``, ``fetch_eng_ready``, ``fetch_eng_rec``
+(``egb_fetch_rec_t``). One record per pair in address order; ``err`` is set
+when any beat carrying the record returned SLVERR or DECERR. The engine pops a
+record when it issues the even pixel of a pair. When a cut marker follows an
+even pixel, the pair is completed with its odd pixel treated as padding. The engine pulses
+``eng_fetch_cut`` when it issues a cut marker. The fetch then stops reading the
+cut frame and drops that frame's records that are buffered or still in flight.
+
+Frame controller to fetch
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fc_fetch_start`` (pulse) with ``fc_fetch_snap`` (``egb_snap_t``) and
+``fc_fetch_prev_cut`` at each model frame's commit. The fetch holds one start
+while the previous frame is still reading. A start with ``fc_fetch_prev_cut``
+takes effect when ``eng_fetch_cut`` arrives; otherwise it takes effect when the
+previous frame has issued its last read. ``fetch_fc_idle`` is high when no
+frame is open and nothing is in flight.
+
+Engine to writeback
+~~~~~~~~~~~~~~~~~~~
+
+``eng_wb_valid`` and ``eng_wb_rec`` (``egb_wb_rec_t``), with no ready. One
+record per pair, or a cut marker. The writeback returns ``wb_eng_credit`` per
+buffer entry freed and starts with ``WB_CREDITS`` entries. The engine spends
+one credit when it issues the even pixel of a pair or a cut marker.
+
+Engine to output stage
+~~~~~~~~~~~~~~~~~~~~~~
+
+``eng_out_valid`` and ``eng_out_result`` (``egb_result_t``), with no ready.
+One result per pixel, or a cut marker whose ``x`` holds the frame width. The
+output stage returns ``out_eng_credit`` per entry freed from its entry FIFO
+and starts with ``OUT_CREDITS``.
+
+Engine and tracker
+~~~~~~~~~~~~~~~~~~
+
+``eng_trk_valid`` and ``eng_trk_sample`` (``egb_track_sample_t``): one sample
+per pixel and one per cut marker. ``luma`` is the pixel and ``mu0`` the slot 0
+luma mean of the record after the gain rescale and before the update, rounded
+half to even to an integer. ``stable`` is set when the pixel is not padding,
+not frozen and not initialized, the slot 0 weight is at least the background
+threshold T, and neither ``luma`` nor ``mu0`` is 0 or 1023. ``trk_eng_gain`` (``egb_gain_t``) and
+``trk_eng_ready``: the engine issues the first pixel of a frame only when
+``trk_eng_ready`` is high, which the tracker raises once it has finished the
+previous frame, so the gain a frame uses never depends on timing.
+
+Writeback to fetch and frame controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wb_fetch_fence`` (``egb_fence_t``): the sequence number of the frame being
+written, whether it is open, the number of its lines whose every record has a
+B response, and ``closed`` once the frame ended (complete or cut) with no write
+outstanding. ``wb_fc_line_valid`` with ``wb_fc_line`` (``egb_line_done_t``)
+reports each line whose every record has a B response, with its error flag.
+``wb_fc_closed`` pulses when a frame closes.
+
+Output stage and frame controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fc_out_valid``, ``fc_out_ready`` and ``fc_out_pix`` (``egb_pix_t``) carry
+bypass frames. ``out_fc_idle`` is high when the output stage holds nothing;
+``eng_fc_idle`` when the engine pipeline is empty. ``out_fc_eof`` pulses when
+the last beat of a frame leaves the port.
+
+Events
+~~~~~~
+
+Each unit drives one-cycle pulses of ``egb_events_t`` fields. The top level
+ORs them into ``regs_events``; no two units drive the same field.
