@@ -2,10 +2,11 @@
 SIM_RUN ?= poppy sim
 # simulator: build a C++ harness, takes Verilator's options
 SIM_VERILATE ?= poppy verilate
-# synthesis
-SYNTH ?= gatesyn
-# structural checks on the elaborated design
-ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
+# structural check of the elaborated design: latches, loops, undriven and multiply driven nets
+# $(call ELAB_CHECK,top,filelist)
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+# synthesis of one top at the slow corner: $(call SYNTH_RUN,top,filelist,sdc,outdir)
+SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4)
 # equivalence
 EQUIV ?= eqcheck
 # place and route, OpenROAD command line
