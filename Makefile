@@ -1,15 +1,51 @@
 BUILD ?= build
 SEED ?= 1
+TOP ?= egb_top
+VERILATOR ?= verilator
+SLANG ?= slang
 
 include tools/tools.mk
+
+DESIGN_F := rtl/egb.f
+CHECK_F := rtl/egb_chk.f
+COMMON_SRC := rtl/egb_pkg.sv rtl/egb_reset_sync.sv rtl/egb_fifo.sv rtl/egb_ram_1p.sv
 
 TEST_TARGETS :=
 
 include $(sort $(wildcard dv/*/rules.mk))
 
-.PHONY: test clean
+.PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit clean
+
+ci: lint test elab
 
 test: $(TEST_TARGETS)
+
+# lint: the design alone and the design with its bound checkers
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(DESIGN_F)
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) -f $(DESIGN_F) -f $(CHECK_F)
+
+lint-slang:
+	$(SLANG) --top $(TOP) -f $(DESIGN_F)
+	$(SLANG) --top $(TOP) -f $(DESIGN_F) -f $(CHECK_F)
+
+elab:
+	$(call ELAB_CHECK,$(TOP),$(DESIGN_F))
+
+# slow-corner synthesis of the whole block or of one unit
+synth:
+	$(call SYNTH_RUN,$(TOP),$(DESIGN_F),syn/egb.sdc,$(BUILD)/synth)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "set UNIT, e.g. UNIT=egb_engine"; exit 1; }
+	mkdir -p $(BUILD)/synth-$(UNIT)
+	printf '%s\n' $(COMMON_SRC) > $(BUILD)/synth-$(UNIT)/files.f
+	cat $(UNIT_F) >> $(BUILD)/synth-$(UNIT)/files.f
+	$(call SYNTH_RUN,$(UNIT),$(BUILD)/synth-$(UNIT)/files.f,syn/egb.sdc,$(BUILD)/synth-$(UNIT))
+
+UNIT_F = $(or $(wildcard rtl/$(patsubst egb_%,%,$(UNIT)).f),$(error no file list for $(UNIT)))
 
 clean:
 	rm -rf $(BUILD)
