@@ -1,0 +1,764 @@
+Registers
+---------
+
+Software controls the block through 32-bit registers on the APB4 port. The
+address is a 12-bit byte address and every register is word aligned, so
+``apb_paddr[1:0]`` is ignored. Byte strobes (``apb_pstrb``) are honoured on
+every write and ``apb_pprot`` is ignored.
+
+Most configuration registers are shadowed. Software writes the shadow copy,
+and the block copies every shadowed field into its active copy at the commit
+that starts each frame, so a frame never sees a half-written configuration.
+Reads of a shadowed field return the shadow copy. Immediate fields act as soon
+as the write completes.
+
+The shadow classifier, the mask morphology, the denoise blender and the zone
+and tile statistics are not part of this release. Their fields (shadow,
+morphology, denoise, mask and tile bases, mask stride) are stored, read back
+and committed like every other field but have no effect, and the zone count
+registers stay at their reset values.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Access
+     - Behaviour
+   * - RW
+     - read and write
+   * - RO
+     - read only, writes are ignored without an error
+   * - W1C
+     - a written 1 clears the bit, a written 0 leaves it
+   * - WS
+     - self-clearing command bit: a written 1 sets it, a written 0 leaves it,
+       and the commit that takes the command clears it
+   * - WC
+     - read only counter, any write clears it to zero whatever the data and
+       byte strobes
+
+A write changes only the bytes whose strobe is set. A W1C or WS bit is
+written only when the strobe of its byte is set. Bits not listed in the tables
+are reserved, read as zero and ignore writes. Every address not listed is
+unmapped.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 14 7 7 11 11 28
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Commit
+     - Description
+   * - 0x000
+     - ID
+     - ID
+     - 31:0
+     - RO
+     - 0x45474253
+     - n/a
+     - "EGBS" in ASCII, first letter in bits 31:24
+   * - 0x004
+     - VERSION
+     - MAJOR
+     - 31:16
+     - RO
+     - 0x0001
+     - n/a
+     - major version
+   * -
+     -
+     - MINOR
+     - 15:0
+     - RO
+     - 0x0000
+     - n/a
+     - minor version
+   * - 0x008
+     - CTRL
+     - HOLD
+     - 0
+     - RW
+     - 0
+     - immediate
+     - while set, every commit leaves the active copy unchanged
+   * -
+     -
+     - BYPASS
+     - 1
+     - RW
+     - 0
+     - shadowed
+     - full bypass (``cfg.bypass``)
+   * -
+     -
+     - MODEL_RESET
+     - 2
+     - WS
+     - 0
+     - shadowed
+     - initialize the whole model in the next committed frame
+       (``cfg.model_reset``)
+   * - 0x00C
+     - FRAME_COUNT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - immediate
+     - commits taken (not held), wraps from 0xFFFFFFFF to 0
+   * - 0x010
+     - IRQ_STATUS
+     - STATUS
+     - 9:0
+     - W1C
+     - 0
+     - immediate
+     - one bit per event, see the event table
+   * - 0x014
+     - IRQ_ENABLE
+     - ENABLE
+     - 9:0
+     - RW
+     - 0
+     - immediate
+     - one bit per event, same positions as IRQ_STATUS
+   * - 0x018
+     - GAIN
+     - GAIN
+     - 15:0
+     - RO
+     - 0x4000
+     - immediate
+     - the tracker's current gain, unsigned Q2.14
+
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
+a registered output: it follows the two registers one cycle later.
+
+.. list-table:: Events
+   :header-rows: 1
+   :widths: 8 20 20 52
+
+   * - Bit
+     - Event
+     - Counter
+     - Cause
+   * - 0
+     - FRAME_START
+     - none
+     - a start of frame was taken and committed, whether or not HOLD was set
+   * - 1
+     - FRAME_DONE
+     - none
+     - the last output beat of a frame was sent and every write of the frame
+       has its response
+   * - 2
+     - OVERFLOW
+     - OVERFLOW_COUNT
+     - an input beat found the input FIFO full and was dropped
+   * - 3
+     - SHORT_LINE
+     - SHORT_LINE_COUNT
+     - a line ended before the frame width and was padded
+   * - 4
+     - LONG_LINE
+     - LONG_LINE_COUNT
+     - a line ran past the frame width
+   * - 5
+     - EXTRA_LINE
+     - EXTRA_LINE_COUNT
+     - a line arrived past the frame height
+   * - 6
+     - CUT_FRAME
+     - CUT_FRAME_COUNT
+     - a start of frame cut the previous frame short
+   * - 7
+     - READ_ERROR
+     - READ_ERROR_COUNT
+     - a model record read returned SLVERR or DECERR
+   * - 8
+     - WRITE_ERROR
+     - WRITE_ERROR_COUNT
+     - a model write response returned SLVERR or DECERR
+   * - 9
+     - MASK_ERROR
+     - MASK_ERROR_COUNT
+     - a mask or tile write response returned SLVERR or DECERR
+
+The bit positions are those of ``egb_events_t`` (``EV_*`` in ``egb_pkg``).
+Each event pulse sets its status bit and adds one to its counter. How often a
+cause is reported (per beat, line, pair or response) is stated with the unit
+that raises it.
+
+Frame and learning
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 14 7 7 11 11 28
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Commit
+     - Description
+   * - 0x040
+     - FRAME_SIZE
+     - WIDTH
+     - 11:0
+     - RW
+     - 0xF00
+     - shadowed
+     - frame width in pixels (``cfg.width``), 3840 after reset
+   * -
+     -
+     - HEIGHT
+     - 27:16
+     - RW
+     - 0x870
+     - shadowed
+     - frame height in lines (``cfg.height``), 2160 after reset
+   * - 0x044
+     - MODE
+     - COLOR
+     - 0
+     - RW
+     - 1
+     - shadowed
+     - 1 color, 0 mono (``cfg.color``)
+   * -
+     -
+     - SHADOW_EN
+     - 1
+     - RW
+     - 1
+     - shadowed
+     - shadow suppression (``cfg.shadow_en``)
+   * -
+     -
+     - MORPH_5X5
+     - 2
+     - RW
+     - 0
+     - shadowed
+     - 1 selects the 5x5 square, 0 the 3x3 (``cfg.morph_5x5``)
+   * -
+     -
+     - TRACK_EN
+     - 3
+     - RW
+     - 1
+     - shadowed
+     - illumination tracker (``cfg.track_en``)
+   * -
+     -
+     - DENOISE
+     - 11:8
+     - RW
+     - 0x8
+     - shadowed
+     - denoise strength, 0 off and 15 strongest (``cfg.denoise_strength``)
+   * - 0x048
+     - LEARN
+     - ALPHA
+     - 15:0
+     - RW
+     - 0x0800
+     - shadowed
+     - learning rate alpha, unsigned Q0.16, 1/32 after reset (``cfg.alpha``)
+   * -
+     -
+     - FAST_COUNT
+     - 21:16
+     - RW
+     - 0x10
+     - shadowed
+     - fast-learning count N, 0 turns fast learning off (``cfg.fast_count``)
+   * - 0x04C
+     - MATCH
+     - K2
+     - 7:0
+     - RW
+     - 0x64
+     - shadowed
+     - match threshold k^2, unsigned Q4.4, 6.25 after reset (``cfg.k2``)
+   * -
+     -
+     - BG_THRESH
+     - 31:16
+     - RW
+     - 0xB333
+     - shadowed
+     - background weight threshold T, 0.7 in weight units where one is
+       0xFFFF (``cfg.bg_thresh``)
+   * - 0x050
+     - INIT_WEIGHT
+     - WEIGHT
+     - 15:0
+     - RW
+     - 0x0CCD
+     - shadowed
+     - weight of a replacing component, 0.05 (``cfg.init_weight``)
+   * - 0x054
+     - INIT_VAR
+     - VAR
+     - 14:0
+     - RW
+     - 0x1C20
+     - shadowed
+     - initial variance, unsigned Q10.5, 225.0 (``cfg.init_var``)
+   * - 0x058
+     - VAR_LIMIT
+     - VAR_MIN
+     - 14:0
+     - RW
+     - 0x0080
+     - shadowed
+     - variance floor, unsigned Q10.5, 4.0 (``cfg.var_min``)
+   * -
+     -
+     - VAR_MAX
+     - 30:16
+     - RW
+     - 0x7D00
+     - shadowed
+     - variance ceiling, unsigned Q10.5, 1000.0 (``cfg.var_max``)
+   * - 0x05C
+     - CHROMA_THRESH
+     - THRESH
+     - 20:0
+     - RW
+     - 0x000190
+     - shadowed
+     - threshold on the pair's squared chroma distance, in squared 10-bit
+       code values, 400 after reset (``cfg.chroma_thresh``)
+   * - 0x060
+     - SHADOW
+     - LO
+     - 7:0
+     - RW
+     - 0x80
+     - shadowed
+     - low end of the luma-ratio window, unsigned Q0.8, 0.5
+       (``cfg.shadow_lo``)
+   * -
+     -
+     - HI
+     - 15:8
+     - RW
+     - 0xF3
+     - shadowed
+     - high end of the luma-ratio window, unsigned Q0.8, 0.95
+       (``cfg.shadow_hi``)
+   * -
+     -
+     - CHROMA
+     - 23:16
+     - RW
+     - 0x10
+     - shadowed
+     - chroma limit in 10-bit code values (``cfg.shadow_chroma``)
+   * - 0x064
+     - TRACK_DEAD
+     - DEAD
+     - 15:0
+     - RW
+     - 0x0148
+     - shadowed
+     - dead band around a ratio of one, unsigned Q2.14, 0.02
+       (``cfg.track_dead``)
+   * - 0x068
+     - TRACK_CLAMP
+     - LO
+     - 15:0
+     - RW
+     - 0x2000
+     - shadowed
+     - lowest gain, unsigned Q2.14, 0.5 (``cfg.track_clamp_lo``)
+   * -
+     -
+     - HI
+     - 31:16
+     - RW
+     - 0x8000
+     - shadowed
+     - highest gain, unsigned Q2.14, 2.0 (``cfg.track_clamp_hi``)
+   * - 0x06C
+     - TRACK_MAJORITY
+     - MAJORITY
+     - 7:0
+     - RW
+     - 0x80
+     - shadowed
+     - share of the stable pixels that the fullest bin and its neighbours
+       must hold, unsigned Q0.8, 0.5 (``cfg.track_majority``)
+
+WIDTH and HEIGHT are clamped when written. A WIDTH below 64 is stored as 64
+and one above 3840 as 3840, and bit 0 is always stored and read as zero.
+A HEIGHT below 32 is stored as 32 and one above 2160 as 2160. Reads return the
+stored value. Only the bytes selected by the strobes are taken from the write
+data before the clamp is applied.
+
+No other field is clamped. ALPHA is used as written: values from 0x0040
+(1/1024) to 0x1000 (1/16) lie within the specification's accuracy targets,
+values outside that range work but are not covered by them, and 0 stops
+learning once the fast-learning schedule of a pair has ended. Software must
+keep VAR_MIN at or below INIT_VAR and INIT_VAR at or below VAR_MAX, and
+TRACK_CLAMP.LO at or below 0x4000 and HI at or above it. The block does not
+check these orderings.
+
+Memory layout
+~~~~~~~~~~~~~
+
+Each 40-bit byte address is split over a low and a high register. Both halves
+are shadowed, so software can write them in either order before the commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 14 7 7 11 11 28
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Commit
+     - Description
+   * - 0x080
+     - MODEL_BASE_LO
+     - ADDR
+     - 31:6
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.model_base[31:6]``, bits 5:0 read as zero (64-byte aligned)
+   * - 0x084
+     - MODEL_BASE_HI
+     - ADDR
+     - 7:0
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.model_base[39:32]``
+   * - 0x088
+     - MASK_BASE0_LO
+     - ADDR
+     - 31:4
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.mask_base0[31:4]``, bits 3:0 read as zero (16-byte aligned),
+       mask lines of even frames
+   * - 0x08C
+     - MASK_BASE0_HI
+     - ADDR
+     - 7:0
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.mask_base0[39:32]``
+   * - 0x090
+     - MASK_BASE1_LO
+     - ADDR
+     - 31:4
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.mask_base1[31:4]``, mask lines of odd frames
+   * - 0x094
+     - MASK_BASE1_HI
+     - ADDR
+     - 7:0
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.mask_base1[39:32]``
+   * - 0x098
+     - MASK_STRIDE
+     - STRIDE
+     - 15:4
+     - RW
+     - 0x03C
+     - shadowed
+     - ``cfg.mask_stride[15:4]``, bytes between mask lines, bits 3:0 read as
+       zero, 960 after reset
+   * - 0x0A0
+     - TILE_BASE0_LO
+     - ADDR
+     - 31:4
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.tile_base0[31:4]``, tile table of even frames
+   * - 0x0A4
+     - TILE_BASE0_HI
+     - ADDR
+     - 7:0
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.tile_base0[39:32]``
+   * - 0x0A8
+     - TILE_BASE1_LO
+     - ADDR
+     - 31:4
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.tile_base1[31:4]``, tile table of odd frames
+   * - 0x0AC
+     - TILE_BASE1_HI
+     - ADDR
+     - 7:0
+     - RW
+     - 0
+     - shadowed
+     - ``cfg.tile_base1[39:32]``
+
+The reset value of MASK_STRIDE is given as the field value (0x03C in bits
+15:4), so the register reads 0x000003C0.
+
+Error counters
+~~~~~~~~~~~~~~
+
+Each counter is 16 bits wide, counts one per event pulse and stops at 0xFFFF.
+Any write to a counter clears it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 10 8 8 44
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Counts
+   * - 0x0C0
+     - OVERFLOW_COUNT
+     - 15:0
+     - WC
+     - 0
+     - OVERFLOW events
+   * - 0x0C4
+     - SHORT_LINE_COUNT
+     - 15:0
+     - WC
+     - 0
+     - SHORT_LINE events
+   * - 0x0C8
+     - LONG_LINE_COUNT
+     - 15:0
+     - WC
+     - 0
+     - LONG_LINE events
+   * - 0x0CC
+     - EXTRA_LINE_COUNT
+     - 15:0
+     - WC
+     - 0
+     - EXTRA_LINE events
+   * - 0x0D0
+     - CUT_FRAME_COUNT
+     - 15:0
+     - WC
+     - 0
+     - CUT_FRAME events
+   * - 0x0D4
+     - READ_ERROR_COUNT
+     - 15:0
+     - WC
+     - 0
+     - READ_ERROR events
+   * - 0x0D8
+     - WRITE_ERROR_COUNT
+     - 15:0
+     - WC
+     - 0
+     - WRITE_ERROR events
+   * - 0x0DC
+     - MASK_ERROR_COUNT
+     - 15:0
+     - WC
+     - 0
+     - MASK_ERROR events
+
+Zones
+~~~~~
+
+Zone n (0 to 15) has three registers at 0x100 + 0x10 * n. Offset 0x10C + 0x10
+* n is unmapped. Corners are inclusive pixel and line numbers, and a pixel is
+in the zone when x0 <= x <= x1 and y0 <= y <= y1, so a zone with x0 above x1
+or y0 above y1 holds no pixel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 12 7 7 11 11 28
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Commit
+     - Description
+   * - 0x100 + 0x10 * n
+     - ZONE_X
+     - X0
+     - 11:0
+     - RW
+     - 0x000
+     - shadowed
+     - first pixel (``cfg.zone[n].x0``)
+   * -
+     -
+     - X1
+     - 27:16
+     - RW
+     - 0xEFF
+     - shadowed
+     - last pixel, 3839 after reset (``cfg.zone[n].x1``)
+   * - 0x104 + 0x10 * n
+     - ZONE_Y
+     - Y0
+     - 11:0
+     - RW
+     - 0x000
+     - shadowed
+     - first line (``cfg.zone[n].y0``)
+   * -
+     -
+     - Y1
+     - 27:16
+     - RW
+     - 0x86F
+     - shadowed
+     - last line, 2159 after reset (``cfg.zone[n].y1``)
+   * - 0x108 + 0x10 * n
+     - ZONE_CTRL
+     - ENABLE
+     - 0
+     - RW
+     - 0
+     - shadowed
+     - zone enable (``cfg.zone[n].enable``)
+   * -
+     -
+     - FREEZE
+     - 1
+     - RW
+     - 0
+     - shadowed
+     - freeze learning in the zone (``cfg.zone[n].freeze``)
+   * -
+     -
+     - RESET
+     - 2
+     - WS
+     - 0
+     - shadowed
+     - initialize the zone's records (``cfg.zone_reset[n]``)
+
+Zone statistics
+~~~~~~~~~~~~~~~
+
+The zone foreground counts are double-buffered. The statistics unit counts a
+frame into a hidden bank and, at the end of the frame, swaps it with the
+readable bank in one cycle, together with the frame number of the counts.
+The frame number is the value that FRAME_COUNT took at the commit of the
+frame that was counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 8 8 44
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x200 + 4 * n
+     - ZONE_COUNT
+     - 31:0
+     - RO
+     - 0
+     - foreground pixels of zone n in the readable bank
+   * - 0x240
+     - ZONE_FRAME
+     - 31:0
+     - RO
+     - 0
+     - frame number of the readable bank
+
+Bus timing
+~~~~~~~~~~
+
+Every read and write has exactly one wait state, because the read
+multiplexer is registered. The transfer has its setup cycle, a first access
+cycle with ``apb_pready`` low and a second access cycle with ``apb_pready``
+high, in which ``apb_prdata`` and ``apb_pslverr`` are valid. A read returns
+the register contents as they stand in the first access cycle, and an update
+made at the end of that cycle or later is not seen. A write takes effect at
+the end of the second access cycle, so a transfer that follows it sees the
+new value. ``apb_prdata`` is defined only in the last cycle of a read.
+
+A read of an unmapped address returns zero with ``apb_pslverr`` set. A write
+to an unmapped address is ignored and also sets ``apb_pslverr``. A write to a
+read-only register or to a reserved bit is ignored without an error.
+
+While reset is asserted ``apb_pready`` is low and no transfer is accepted. A
+transfer whose setup cycle was not seen because reset was released during it
+completes with two wait states instead of one.
+
+Commit and ordering
+~~~~~~~~~~~~~~~~~~~
+
+The frame controller commits when it takes a start of frame from its input
+FIFO, by a one-cycle commit pulse to the register file (``fc_regs_commit``).
+After reset the active copy holds the reset values of the tables. The commit
+copies every shadowed field into the active copy in the cycle after
+the pulse, unless CTRL.HOLD is set in the cycle of the pulse. A held commit
+leaves the shadow copy and every active field unchanged, except that the
+active copies of the command bits (CTRL.MODEL_RESET and every ZONE_CTRL.RESET)
+are cleared, so a command acts on exactly one frame. FRAME_COUNT counts the
+commits that were not held, and FRAME_START is raised for every commit.
+
+The command bits are cleared in the shadow copy by the commit that took them.
+A command written while HOLD is set stays pending in the shadow copy until
+the first commit after HOLD is cleared.
+
+The rules for requests that meet in the same cycle are the following:
+
+* An APB write whose second access cycle is the cycle of the commit pulse
+  is not taken by that commit. The active copy takes the value before the
+  write, and the written value waits in the shadow copy for the next commit. This holds for
+  a command bit as well: a 1 written in that cycle stays pending. A write to
+  HOLD in that cycle does not change whether that commit is held.
+* A W1C write whose second access cycle is the cycle in which an event sets
+  the same status bit leaves the bit set.
+* A counter read whose first access cycle is the cycle in which the counter
+  increments returns the value before the increment.
+* A counter write whose second access cycle is the cycle in which the
+  counter increments leaves the counter at 1, so the event is not lost.
+* A zone count read returns the bank that was readable in the cycle in which
+  the read was sampled (the first access cycle). Software reads ZONE_FRAME
+  before and after the counts and repeats the reads when the two differ.
+
+An event pulse sets its status bit and increments its counter at the end of
+its cycle. ``irq`` follows one cycle after IRQ_STATUS and IRQ_ENABLE change.

@@ -1,0 +1,1 @@
+rtl/egb_regs.sv
