@@ -1,0 +1,255 @@
+Video streams and frames
+------------------------
+
+The frame controller writes every input beat into a 4,096-pixel FIFO, reads
+the FIFO in order, and builds frames of exactly the active width times the
+active height, padding included. Each pixel goes to the engine, or in full
+bypass straight to the output stage, which sends one output beat per pixel in
+the same order. The width ``W`` and height ``H`` of a frame are ``cfg.width``
+and ``cfg.height`` of the configuration committed at its start.
+
+Input stream
+~~~~~~~~~~~~
+
+A beat is transferred when ``s_axis_video_tvalid`` and
+``s_axis_video_tready`` are both high. ``s_axis_video_tready`` is high
+whenever the block is out of reset and is never lowered to stall the source.
+A beat that the block cannot keep is dropped and counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Signal
+     - Meaning
+   * - ``tdata[9:0]``
+     - luma Y
+   * - ``tdata[19:10]``
+     - chroma C, Cb on even pixels and Cr on odd pixels of a line
+   * - ``tdata[23:20]``
+     - ignored
+   * - ``tuser``
+     - start of frame, on the first pixel of a frame
+   * - ``tlast``
+     - end of line, on the last pixel of each line
+
+The Cb and Cr order is not checked. The pixel position ``x`` counts the
+pixels of a line from 0 and the line number ``y`` counts the lines of a frame
+from 0.
+
+Input FIFO and overflow
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every transferred beat is written into the input FIFO with its ``tuser`` and
+``tlast``. The FIFO holds 4,096 beats. A beat that is transferred while the
+FIFO holds 4,096 beats is dropped whole, ``tuser`` and ``tlast`` included,
+and raises OVERFLOW. Nothing else is done about it: the length rules below
+see the stream without that beat. Which beat is dropped depends on the memory
+and output timing, so a test that compares with the transaction model either
+avoids overflow or gives the model the dropped beats.
+
+Lines and frames
+~~~~~~~~~~~~~~~~
+
+The controller reads one beat at a time from the FIFO. A frame is open from
+its start until it is complete or cut. It is complete once pixel
+``(W-1, H-1)`` has been produced. Beats are handled as follows:
+
+* A beat with ``tuser`` always starts a new frame and is its pixel
+  ``(0, 0)``, whatever the controller was doing. When a frame is open, that
+  frame is cut first.
+* After reset, beats without ``tuser`` are dropped until the first beat with
+  ``tuser``.
+* In a line, a beat without ``tuser`` is the line's next pixel ``x``.
+* A beat with ``tlast`` at ``x < W-1`` ends a short line. The controller
+  produces the pixels ``x+1`` to ``W-1`` of the line as padding right after
+  it, before it reads the next beat.
+* Pixel ``x = W-1`` ends the line whether or not its beat has ``tlast``. When
+  it has no ``tlast`` the line is long, and the beats that follow are dropped
+  up to and including the next beat with ``tlast``, or until a beat with
+  ``tuser``.
+* After the last line of a frame, beats without ``tuser`` are dropped until
+  the next beat with ``tuser``.
+
+Every produced pixel carries end of line at ``x = W-1`` and end of frame at
+``(W-1, H-1)``. Padding pixels have luma ``VOID_LUMA`` (64) and chroma
+``VOID_CHROMA`` (512).
+
+A beat with ``tuser`` that arrives while a frame is open cuts that frame
+right after its last produced pixel, without padding. The rest of the open
+line and the remaining lines of the cut frame are never produced, and a cut
+marker follows its last pixel. Padding of a short line is produced before the
+next beat is read, so a short line followed by a start of frame gives a cut
+at a line boundary. The records that a cut frame did not reach keep their
+contents, and the line initialization map decides whether they are
+initialized later.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Event
+     - Raised when
+     - How often
+   * - OVERFLOW
+     - a transferred beat is dropped because the FIFO is full
+     - per beat
+   * - SHORT_LINE
+     - a beat with ``tlast`` is read as pixel ``x < W-1``
+     - per line
+   * - LONG_LINE
+     - a beat without ``tlast`` is read as pixel ``x = W-1``
+     - per line
+   * - EXTRA_LINE
+     - the first beat without ``tuser`` is read after a frame is complete,
+       not counting the dropped rest of a long last line
+     - per frame
+   * - CUT_FRAME
+     - a beat with ``tuser`` is read while a frame is open
+     - per frame
+   * - FRAME_START
+     - a start of frame is committed
+     - per frame
+   * - FRAME_DONE
+     - see `Frame done`_
+     - per frame
+
+Beats dropped before the first start of frame after reset raise no event. A
+long last line raises LONG_LINE, and EXTRA_LINE only if a further beat
+without ``tuser`` follows its ``tlast``. Short and long lines of bypass frames
+are counted as well.
+
+Start of frame
+~~~~~~~~~~~~~~
+
+When the controller reads a beat with ``tuser``, it ends the open frame, then
+pulses ``fc_regs_commit`` once, and the register file copies the shadow
+registers into the active copy. The controller takes the frame's snapshot
+(``egb_snap_t``) from the active copy after the commit. Because the commit
+waits until the previous frame's first pixel has entered the engine, the
+start of a frame can sit in the FIFO for a few cycles, which the FIFO
+absorbs.
+
+A frame with ``cfg.bypass`` clear is a model frame, and one with it set is a
+bypass frame. The snapshot fields other than ``cfg`` are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Value
+   * - ``seq``
+     - 0 for the first frame after reset, then one more for every frame,
+       bypass frames included, modulo 256. The frame parity is bit 0.
+   * - ``invalidate``
+     - set for a model frame that is the first model frame after reset,
+       follows a bypass frame, has ``cfg.model_reset`` set, or differs from
+       the snapshot of the last model frame in ``cfg.width``, ``cfg.height``,
+       ``cfg.model_base`` or ``cfg.color``. Clear for a bypass frame.
+   * - ``geom_change``
+     - set for a model frame that is the first model frame after reset,
+       follows a bypass frame, or differs from the snapshot of the last model
+       frame in ``cfg.width``, ``cfg.height`` or ``cfg.model_base``. Clear
+       for a bypass frame.
+
+Zones
+~~~~~
+
+Zone ``n`` holds pixel ``(x, y)`` of a frame when ``cfg.zone[n].enable`` is
+set and ``x0 <= x <= x1`` and ``y0 <= y <= y1`` with the frame's own zone
+registers. Padding pixels are looked up like every other pixel. A pixel is
+frozen when any zone that holds it has ``freeze`` set.
+
+A zone reset is pending for a model frame when ``cfg.zone_reset[n]`` is set
+in its snapshot, or when it was pending for the previous model frame and that
+frame did not pass the zone. A model frame passes zone ``n`` when the zone is
+enabled in its snapshot and the frame produces the last pixel of line
+``min(y1, H-1)``. A frame cut before that pixel does not pass the zone, so
+the reset stays pending into the next model frame, and so on until a frame
+passes it. A reset committed with a bypass frame is pending for the next
+model frame, and bypass frames never pass a zone.
+
+A pixel is initialized (``init``) when its line's bit is set in the line
+initialization map, or when a zone that holds it has a reset pending for the
+frame.
+
+Line initialization map
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The map has one bit per line number, for lines 0 to 2159. It changes as
+follows:
+
+* Reset sets every bit.
+* The commit of a model frame with ``invalidate`` sets every bit. This takes
+  effect after the last pixel of the previous frame and before the first
+  pixel of the new frame.
+* A line report from the writeback without error clears the line's bit, but
+  only when the reporting frame is the last frame with ``invalidate`` or a
+  later frame. A report from an earlier frame, such as a late response of a
+  cut frame that arrives after the next frame invalidated the map, leaves the
+  bit set.
+* A line report with error sets the line's bit, whichever frame it came from.
+
+The writeback reports a line of a frame when every record of that line was
+written and every write response of the line has arrived. The error flag is
+set when any of those responses was SLVERR or DECERR. A frame does not report
+the line in which it was cut.
+
+A pixel of line ``y`` in model frame ``f`` sees the map after every report
+from the frames before ``f`` and after the commit of ``f``. In other words,
+line ``y`` is initialized in frame ``f`` unless ``f`` does not invalidate and
+the last frame before ``f`` that reported line ``y``, at or after the last
+frame with ``invalidate``, reported it without error.
+
+Full bypass
+~~~~~~~~~~~
+
+In a bypass frame the controller applies the same line and frame rules and
+sends its pixels straight to the output stage. Neither AXI port is used, and
+the line map, the zone resets and the tracker are left alone. A bypass frame,
+and the first model frame after a run of bypass frames, wait before their
+first pixel until the engine and the output stage are empty. The first model
+frame after a bypass run invalidates the model.
+
+Output stream
+~~~~~~~~~~~~~
+
+Every produced pixel, padding included, gives one output beat, in order. The
+beat carries ``tuser`` on pixel ``(0, 0)`` and ``tlast`` on pixel
+``x = W-1``. ``tdata`` has Y in bits 9:0 and C in bits 19:10, and bits 23:20
+are zero. Padding is sent as Y = ``VOID_LUMA`` (64) and C = ``VOID_CHROMA``
+(512). Any other pixel is sent with the Y and C of its input beat unchanged,
+in model frames as in bypass frames. The output honours
+``m_axis_video_tready`` and keeps ``tvalid`` and every other signal stable
+until the beat is taken. Back-pressure that lasts long enough fills the input
+FIFO and then causes overflow.
+
+When a frame is cut in the middle of a line, the output stage completes that
+line to ``x = W-1`` with padding, the last beat with ``tlast``, before the
+first beat of the next frame. A cut at a line boundary adds nothing. Every
+output line therefore has exactly ``W`` beats, and a cut frame has fewer than
+``H`` lines. The completion beats raise no SHORT_LINE.
+
+Frame done
+~~~~~~~~~~
+
+FRAME_DONE is raised once for every frame, complete or cut, in frame order.
+It is raised when the last output beat of the frame has been transferred and,
+for a model frame, the writeback has closed the frame with every write
+response received. A bypass frame needs only its output. The last output beat
+is the end of frame beat of a complete frame and the last beat, completion
+included, of a cut frame.
+
+Reset of the video path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset empties the input FIFO and the output stage, drops the frames in
+flight, sets every bit of the line map, clears every pending zone reset and
+restarts ``seq`` at 0. ``s_axis_video_tready`` and ``m_axis_video_tvalid``
+are low while reset is asserted and until its release reaches the logic, as
+described under Reset. After reset the controller drops beats until one with
+``tuser`` arrives, and that frame is the first model frame after reset.

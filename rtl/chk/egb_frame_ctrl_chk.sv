@@ -1,0 +1,121 @@
+// the assertions sample rst_n in disable iff, which is not a flop use of the reset
+/* verilator lint_off SYNCASYNCNET */
+module egb_frame_ctrl_chk
+  import egb_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_axis_video_tready,
+    input logic                          fifo_push_valid,
+    input logic                          fifo_full,
+    input logic     [              12:0] fifo_count,
+    input logic                          overflow_d,
+    input logic                          fc_regs_overflow,
+    input logic                          fc_regs_commit,
+    input logic                          sof_waiting_q,
+    input logic                          emit,
+    // only the start of frame flag is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     [$bits(egb_pix_t):0] emit_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          stage_c_valid_q,
+    input logic                          out_push_ready,
+    input logic                          fc_eng_valid,
+    input logic                          fc_eng_ready,
+    input egb_pix_t                      fc_eng_pix,
+    input logic                          fc_out_valid,
+    input logic                          fc_out_ready,
+    input egb_pix_t                      fc_out_pix,
+    input logic                          start_fire,
+    input logic                          frames_push_ready,
+    input logic                          frame_done,
+    input logic                          fc_regs_frame_done
+);
+
+  localparam int unsigned FIFO_DEPTH = 4096;
+
+  logic commit_open_q;
+  logic sof_emit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  egb_pix_t emit_pix;
+  /* verilator lint_on UNUSEDSIGNAL */
+  egb_pix_t eng_pix_stable;
+
+  // the line map is read as the beat leaves, so init alone may change while
+  // a beat waits for the engine
+  always_comb begin
+    eng_pix_stable = fc_eng_pix;
+    eng_pix_stable.init = 1'b0;
+  end
+
+  // input side
+  assert property (@(posedge clk) rst_n |-> s_axis_video_tready)
+  else $error("tready low out of reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 13'(FIFO_DEPTH))
+  else $error("input fifo over its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_d == (fifo_push_valid && fifo_full))
+  else $error("overflow not raised exactly on a dropped beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_d |=> fc_regs_overflow)
+  else $error("dropped beat not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_push_valid && fifo_full |=> fifo_count <= $past(
+      fifo_count
+  ))
+  else $error("beat stored into a full fifo");
+
+  // one commit per start of frame
+  assign emit_pix = emit_beat[$bits(egb_pix_t)-1:0];
+  assign sof_emit = emit && emit_pix.sof;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_open_q <= 1'b0;
+    end else if (fc_regs_commit) begin
+      commit_open_q <= 1'b1;
+    end else if (sof_emit) begin
+      commit_open_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_regs_commit |-> !commit_open_q)
+  else $error("second commit before the start of frame was sent");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sof_emit |-> commit_open_q)
+  else $error("start of frame without a commit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_regs_commit |-> !sof_waiting_q)
+  else $error("commit while the previous start of frame waits for the engine");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_regs_commit |=> !fc_regs_commit)
+  else $error("commit longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> frames_push_ready)
+  else $error("frame queue full at frame start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> fc_regs_frame_done)
+  else $error("frame done not reported");
+
+  // pipeline and handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) stage_c_valid_q |-> out_push_ready)
+  else $error("output queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(fc_eng_valid && fc_out_valid))
+  else $error("engine and bypass beats at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && $stable(
+      eng_pix_stable
+  ))
+  else $error("engine beat changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_out_valid && !fc_out_ready |=> fc_out_valid && $stable(
+      fc_out_pix
+  ))
+  else $error("bypass beat changed before it was taken");
+
+endmodule

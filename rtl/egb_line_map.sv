@@ -1,0 +1,62 @@
+module egb_line_map
+  import egb_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             invalidate,
+    input  logic           [FRAME_SEQ_W-1:0] invalidate_seq,
+    input  logic           [FRAME_SEQ_W-1:0] frame_seq,
+    input  logic                             wb_fc_line_valid,
+    input  egb_line_done_t                   wb_fc_line,
+    input  logic           [    COORD_W-1:0] lookup_line,
+    output logic                             lookup_init
+);
+
+  // a guard older than this is dropped, long after every earlier frame closed
+  localparam logic [FRAME_SEQ_W-1:0] GUARD_FRAMES = FRAME_SEQ_W'(64);
+
+  logic [MAX_HEIGHT-1:0] map_q;
+  logic guard_q;
+  logic [FRAME_SEQ_W-1:0] guard_seq_q;
+  logic [FRAME_SEQ_W-1:0] report_age;
+  logic [FRAME_SEQ_W-1:0] guard_age;
+  logic report_current;
+  logic report_in_range;
+
+  // seq guard
+  assign report_age = wb_fc_line.seq - guard_seq_q;
+  assign guard_age = frame_seq - guard_seq_q;
+  assign report_current = !guard_q || !report_age[FRAME_SEQ_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_q <= 1'b0;
+      guard_seq_q <= '0;
+    end else if (invalidate) begin
+      guard_q <= 1'b1;
+      guard_seq_q <= invalidate_seq;
+    end else if (guard_q && (guard_age >= GUARD_FRAMES)) begin
+      guard_q <= 1'b0;
+    end
+  end
+
+  // map
+  assign report_in_range = (wb_fc_line.line < COORD_W'(MAX_HEIGHT));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_q <= '1;
+    end else if (invalidate) begin
+      map_q <= '1;
+    end else if (wb_fc_line_valid && report_in_range) begin
+      if (wb_fc_line.error) begin
+        map_q[wb_fc_line.line] <= 1'b1;
+      end else if (report_current) begin
+        map_q[wb_fc_line.line] <= 1'b0;
+      end
+    end
+  end
+
+  assign lookup_init = (lookup_line < COORD_W'(MAX_HEIGHT)) ? map_q[lookup_line] : 1'b1;
+
+endmodule
