@@ -207,6 +207,7 @@ package egb_pkg;
     logic               eof;
     logic               cut;
     logic               stable;
+    logic               parity;
     logic [COORD_W-1:0] line;
     logic [PIX_W-1:0]   luma;
     logic [PIX_W-1:0]   mu0;
