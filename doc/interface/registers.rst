@@ -762,3 +762,47 @@ The rules for requests that meet in the same cycle are the following:
 
 An event pulse sets its status bit and increments its counter at the end of
 its cycle. ``irq`` follows one cycle after IRQ_STATUS and IRQ_ENABLE change.
+
+Register file ports
+~~~~~~~~~~~~~~~~~~~
+
+The register file unit (``egb_regs``) has the APB4 signals of the block's
+register port, ``clk``, ``rst_n`` and ``irq``, and these internal ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``fc_regs_commit``
+     - in
+     - 1
+     - commit pulse from the frame controller
+   * - ``regs_cfg``
+     - out
+     - ``egb_cfg_t``
+     - the active copy
+   * - ``regs_events``
+     - in
+     - ``egb_events_t``
+     - event pulses, one count each
+   * - ``trk_regs_gain``
+     - in
+     - 16
+     - gain shown in GAIN
+   * - ``stats_regs_zone_valid``
+     - in
+     - 1
+     - loads ``stats_regs_zone_count`` and ``stats_regs_zone_frame`` into the
+       readable bank in one cycle
+   * - ``stats_regs_zone_count``
+     - in
+     - 16 x 32
+     - counts of the finished frame, sampled on ``stats_regs_zone_valid``
+   * - ``stats_regs_zone_frame``
+     - in
+     - 32
+     - frame number of those counts, sampled on ``stats_regs_zone_valid``
