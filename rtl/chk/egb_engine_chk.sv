@@ -1,0 +1,192 @@
+// the assertions sample rst_n in disable iff, which is not a flop use of the reset
+/* verilator lint_off SYNCASYNCNET */
+module egb_engine_chk
+  import egb_pkg::*;
+  import egb_engine_pkg::*;
+#(
+    parameter  int unsigned WB_CREDITS   = 128,
+    parameter  int unsigned OUT_CREDITS  = 64,
+    localparam int unsigned WB_CREDIT_W  = $clog2(WB_CREDITS + 1),
+    localparam int unsigned OUT_CREDIT_W = $clog2(OUT_CREDITS + 1)
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 fc_eng_valid,
+    input logic                                 fc_eng_ready,
+    input egb_pix_t                             fc_eng_pix,
+    input logic                                 fetch_eng_valid,
+    input logic                                 fetch_eng_ready,
+    input logic                                 eng_wb_valid,
+    input egb_wb_rec_t                          eng_wb_rec,
+    input logic                                 eng_out_valid,
+    input egb_result_t                          eng_out_result,
+    input logic                                 eng_trk_valid,
+    input egb_track_sample_t                    eng_trk_sample,
+    input logic                                 trk_eng_ready,
+    input logic                                 hold_valid_q,
+    input logic              [ WB_CREDIT_W-1:0] wb_credit_q,
+    input logic              [OUT_CREDIT_W-1:0] out_credit_q,
+    input logic                                 wb_spend,
+    input logic              [             1:0] out_spend,
+    input egb_engine_const_t [             1:0] const_q
+);
+
+  localparam int unsigned KEY_W = 2 * WEIGHT_W + VAR_W + 1;
+  // a stored slot 1 or 2 variance lies within this many Q10.5 steps of the one that was sorted
+  localparam int unsigned DEMOTE_SLACK = 1 << VAR_PROMOTE;
+
+  // the means and most constants play no part in these checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic model_legal(input egb_pix_model_t model,
+                                       input egb_engine_const_t limits);
+    logic [ WEIGHT_W:0] sum01;
+    logic [  VAR_W-1:0] ceil0;
+    logic [VAR12_W-1:0] ceil12;
+    // the floor wins over a lower ceiling
+    ceil0  = (limits.var_ceil < limits.var_floor) ? limits.var_floor : limits.var_ceil;
+    ceil12 = (limits.var12_ceil < limits.var12_floor) ? limits.var12_floor : limits.var12_ceil;
+    sum01  = {1'b0, model.w0} + {1'b0, model.w1};
+    if (sum01 > {1'b0, WEIGHT_ONE}) begin
+      return 1'b0;
+    end
+    if ((model.var0 < limits.var_floor) || (model.var0 > ceil0)) begin
+      return 1'b0;
+    end
+    if ((model.w1 != '0) && ((model.var1 < limits.var12_floor) || (model.var1 > ceil12))) begin
+      return 1'b0;
+    end
+    if ((sum01 != {1'b0, WEIGHT_ONE})
+        && ((model.var2 < limits.var12_floor) || (model.var2 > ceil12))) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // b may follow a when w_a / sigma_a >= w_b / sigma_b within the demotion rounding
+  function automatic logic in_order(
+      input logic [WEIGHT_W-1:0] weight_a, input logic [VAR_W-1:0] var_a, input logic slack_a,
+      input logic [WEIGHT_W-1:0] weight_b, input logic [VAR_W-1:0] var_b, input logic slack_b);
+    logic [KEY_W-1:0] key_a;
+    logic [KEY_W-1:0] key_b;
+    logic [  VAR_W:0] var_a_low;
+    logic [  VAR_W:0] var_b_high;
+    if (weight_b == '0) begin
+      return 1'b1;
+    end
+    if (weight_a == '0) begin
+      return 1'b0;
+    end
+    var_a_low = (slack_a && (var_a > VAR_W'(DEMOTE_SLACK))) ? (VAR_W + 1)'(var_a - VAR_W'(DEMOTE_SLACK))
+        : (slack_a ? '0 : (VAR_W + 1)'(var_a));
+    var_b_high = (VAR_W + 1)'(var_b) + (slack_b ? (VAR_W + 1)'(DEMOTE_SLACK) : '0);
+    key_a = KEY_W'(weight_a) * KEY_W'(weight_a) * KEY_W'(var_b_high);
+    key_b = KEY_W'(weight_b) * KEY_W'(weight_b) * KEY_W'(var_a_low);
+    return key_a >= key_b;
+  endfunction
+
+  function automatic logic model_sorted(input egb_pix_model_t model);
+    logic [WEIGHT_W-1:0] weight2;
+    logic [VAR_W-1:0] var1;
+    logic [VAR_W-1:0] var2;
+    weight2 = WEIGHT_ONE - model.w0 - model.w1;
+    var1 = VAR_W'(model.var1) << VAR_PROMOTE;
+    var2 = VAR_W'(model.var2) << VAR_PROMOTE;
+    return in_order(
+        model.w0, model.var0, 1'b0, model.w1, var1, 1'b1
+    ) && in_order(
+        model.w0, model.var0, 1'b0, weight2, var2, 1'b1
+    ) && in_order(
+        model.w1, var1, 1'b1, weight2, var2, 1'b1
+    );
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic record_written;
+  egb_engine_const_t wb_const;
+  logic [WB_CREDIT_W:0] wb_credit_next;
+  logic [OUT_CREDIT_W:0] out_credit_next;
+
+  assign record_written = eng_wb_valid && !eng_wb_rec.cut;
+  assign wb_const = const_q[eng_wb_rec.parity];
+  assign wb_credit_next = (WB_CREDIT_W + 1)'(wb_credit_q) - (WB_CREDIT_W + 1)'(wb_spend);
+  assign out_credit_next = (OUT_CREDIT_W + 1)'(out_credit_q) - (OUT_CREDIT_W + 1)'(out_spend);
+
+  // written records
+  assert property (@(posedge clk) disable iff (!rst_n) record_written |-> model_legal(
+      eng_wb_rec.rec.pix0, wb_const
+  ) && model_legal(
+      eng_wb_rec.rec.pix1, wb_const
+  ))
+  else $error("record written with weights above one or a variance outside its limits");
+
+  assert property (@(posedge clk) disable iff (!rst_n) record_written |-> model_sorted(
+      eng_wb_rec.rec.pix0
+  ) && model_sorted(
+      eng_wb_rec.rec.pix1
+  ))
+  else $error("record written out of w/sigma order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_written |-> eng_wb_rec.rec.reserved == '0)
+  else $error("reserved record bits set");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_wb_valid && eng_wb_rec.cut |-> eng_wb_rec.rec == '0)
+  else $error("cut marker carries a record");
+
+  // known outputs
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {eng_wb_valid, eng_out_valid, eng_trk_valid, fc_eng_ready, fetch_eng_ready}
+  ))
+  else $error("unknown engine handshake");
+
+  assert property (@(posedge clk) disable iff (!rst_n) eng_wb_valid |-> !$isunknown(eng_wb_rec))
+  else $error("unknown writeback record");
+
+  assert property (@(posedge clk) disable iff (!rst_n) eng_out_valid |-> !$isunknown(
+      eng_out_result
+  ))
+  else $error("unknown result");
+
+  assert property (@(posedge clk) disable iff (!rst_n) eng_trk_valid |-> !$isunknown(
+      eng_trk_sample
+  ))
+  else $error("unknown tracker sample");
+
+  // credits
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !wb_credit_next[WB_CREDIT_W] && (wb_credit_q <= WB_CREDIT_W'(WB_CREDITS)))
+  else $error("writeback credit out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_credit_next[OUT_CREDIT_W] && (out_credit_q <= OUT_CREDIT_W'(OUT_CREDITS)))
+  else $error("output credit out of range");
+
+  // issue rules
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_eng_valid && fetch_eng_ready |-> fc_eng_valid && fc_eng_ready && !fc_eng_pix.cut
+      && !fc_eng_pix.x[0])
+  else $error("record popped without its even pixel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_eng_valid && fc_eng_ready && fc_eng_pix.sof |-> trk_eng_ready)
+  else $error("frame issued while the tracker is busy");
+
+  // the frame controller delivers pixels in pairs
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_eng_valid && !fc_eng_pix.cut |-> (fc_eng_pix.x[0] == hold_valid_q))
+  else $error("pixel out of pair order from the frame controller");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && $stable(
+      fc_eng_pix
+  ))
+  else $error("frame controller beat changed before it was taken");
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind egb_engine egb_engine_chk #(
+    .WB_CREDITS (WB_CREDITS),
+    .OUT_CREDITS(OUT_CREDITS)
+) u_engine_chk (.*);
