@@ -16,7 +16,7 @@ include $(sort $(wildcard dv/*/rules.mk))
 
 .PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 test: $(TEST_TARGETS)
 
@@ -49,3 +49,10 @@ UNIT_F = $(or $(wildcard rtl/$(patsubst egb_%,%,$(UNIT)).f),$(error no file list
 
 clean:
 	rm -rf $(BUILD)
+
+# deliberate one-line faults, each applied to a copy of the design
+MUTANT_UNITS ?= regs
+.PHONY: mutants
+mutants:
+	mkdir -p $(BUILD)/mutants
+	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)

@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("and-or", "&&", "||"),
+    ("or-and", "||", "&&"),
+    ("eq-ne", "==", "!="),
+    ("ne-eq", "!=", "=="),
+    ("lt-le", " < ", " <= "),
+    ("gt-ge", " > ", " >= "),
+    ("ge-gt", " >= ", " > "),
+    ("inc-dec", "+ 1'b1", "- 1'b1"),
+    ("add-sub", " + ", " - "),
+    ("sub-add", " - ", " + "),
+    ("if-not", "if (", "if (!"),
+    ("one-zero", "1'b1", "1'b0"),
+    ("zero-one", "1'b0", "1'b1"),
+    ("not-drop", "!", ""),
+    ("and-xor", " & ", " ^ "),
+    ("or-and-bit", " | ", " & "),
+]
+
+CONTROL = re.compile(
+    r"\bif\b|\bcase\b|valid|ready|state|credit|count|ptr|full|empty|last|fire|pending|busy|idle|done|cut|sof|eof|eol")
+SKIP = re.compile(
+    r"^\s*(//|input|output|logic|localparam|parameter|typedef|import|module|endmodule|bind|assert|assume|cover|property|"
+    r"end|begin|else\s*begin|`|\)|\(|function|endfunction|genvar|for\s*\()")
+
+
+def candidates(files):
+    for path in files:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                line = text.rstrip("\n")
+                code = line.split("//")[0]
+                if not code.strip() or SKIP.match(code):
+                    continue
+                if not any(old in code for _, old, _ in OPERATORS):
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                print(f"{path}\t{number}\t{kind}\t{line.strip()}")
+
+
+def mutate(code):
+    for name, old, new in OPERATORS:
+        if old in code:
+            return name, code.replace(old, new, 1)
+    return None, code
+
+
+def rows(unit, test_target, table):
+    existing = []
+    if os.path.exists(table):
+        with open(table) as handle:
+            existing = [line for line in handle if line.strip() and not line.startswith("#")]
+    next_id = len(existing) + 1
+    out = []
+    for text in sys.stdin:
+        path, number, kind, line = text.rstrip("\n").split("\t", 3)
+        name, new = mutate(line)
+        if name is None:
+            continue
+        out.append(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{name}\t{line}\t{new}\t{test_target}\n")
+        next_id += 1
+    header = not os.path.exists(table)
+    with open(table, "a") as handle:
+        if header:
+            handle.write("# deliberate test bugs: each row is applied to a copy of the design, never to the product\n")
+            handle.write("# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")
+        handle.writelines(out)
+
+
+def load(table, units):
+    result = []
+    with open(table) as handle:
+        for text in handle:
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if not units or fields[1] in units:
+                result.append(fields)
+    return result
+
+
+def run_one(root, build, row):
+    ident, unit, path, number, kind, op, old, new, test = row
+    copy = os.path.join(build, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "tools", "syn", "Makefile"):
+        source = os.path.join(root, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, item))
+        else:
+            shutil.copy(source, os.path.join(copy, item))
+    target = os.path.join(copy, path)
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return "dropped", f"{ident} {unit} line gone: {old}"
+        index = matches[0]
+    lines[index] = lines[index].replace(old, new, 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    packages = sorted(os.path.relpath(name, copy) for name in glob.glob(os.path.join(copy, "rtl", "egb*_pkg.sv")))
+    packages.remove("rtl/egb_pkg.sv")
+    lint = subprocess.run(["slang", "--ignore-unknown-modules", "-Wnone", "rtl/egb_pkg.sv"] + packages + [path],
+                          cwd=copy, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return "dropped", f"{ident} {unit} does not build: {new}"
+    try:
+        result = subprocess.run(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
+                                capture_output=True, text=True, timeout=1200)
+        status = "killed" if result.returncode != 0 else "survived"
+    except subprocess.TimeoutExpired:
+        status = "survived"
+        test += " (wall-clock time-out, which is no kill)"
+    shutil.rmtree(copy, ignore_errors=True)
+    return status, f"{ident} {unit} {test}: {status}: {old} -> {new}"
+
+
+def run(table, build, units, jobs):
+    root = os.getcwd()
+    counts = {"killed": 0, "survived": 0, "dropped": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, root, build, row) for row in load(table, units)]
+        for future in futures:
+            status, message = future.result()
+            counts[status] += 1
+            print(message, flush=True)
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['dropped']} dropped")
+    return 1 if counts["survived"] else 0
+
+
+if __name__ == "__main__":
+    mode = sys.argv[1]
+    if mode == "candidates":
+        candidates(sys.argv[2:])
+    elif mode == "rows":
+        rows(sys.argv[2], sys.argv[3], sys.argv[4])
+    elif mode == "run":
+        sys.exit(run(sys.argv[2], sys.argv[3], sys.argv[4:], int(os.environ.get("MUTANT_JOBS", "4"))))

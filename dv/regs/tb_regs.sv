@@ -1,0 +1,751 @@
+`timescale 1ns / 1ps
+
+module tb_regs;
+  import egb_pkg::*;
+
+  typedef enum int {
+    ACC_RW,
+    ACC_RO,
+    ACC_W1C,
+    ACC_WS,
+    ACC_WC
+  } access_e;
+
+  typedef struct {
+    logic [11:0] offset;
+    string register;
+    string field;
+    int msb;
+    int lsb;
+    access_e access;
+    logic [31:0] reset;
+    bit shadowed;
+    string cfg;
+  } field_t;
+
+  typedef struct {
+    int bit_index;
+    string name;
+    bit has_counter;
+    logic [11:0] counter;
+  } event_t;
+
+  `include "spec_regs.svh"
+
+  localparam int CounterMax = 16'hFFFF;
+
+  // dut
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic [APB_DATA_W-1:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic fc_regs_commit = 1'b0;
+  egb_cfg_t regs_cfg;
+  logic [EVENTS_W-1:0] events_bits = '0;
+  egb_events_t regs_events;
+  logic [GAIN_W-1:0] trk_regs_gain = GAIN_ONE;
+  logic stats_regs_zone_valid = 1'b0;
+  logic [ZONES-1:0][31:0] stats_regs_zone_count = '0;
+  logic [31:0] stats_regs_zone_frame = '0;
+  logic irq;
+
+  assign regs_events = egb_events_t'(events_bits);
+
+  always #5 clk = ~clk;
+
+  egb_regs dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .fc_regs_commit(fc_regs_commit),
+      .regs_cfg(regs_cfg),
+      .regs_events(regs_events),
+      .trk_regs_gain(trk_regs_gain),
+      .stats_regs_zone_valid(stats_regs_zone_valid),
+      .stats_regs_zone_count(stats_regs_zone_count),
+      .stats_regs_zone_frame(stats_regs_zone_frame),
+      .irq(irq)
+  );
+
+  // specification tables
+  field_t fields[$];
+  event_t events[$];
+  bit mapped[1024];
+
+  // reference model
+  logic [31:0] value[FIELD_COUNT];
+  logic [31:0] active[FIELD_COUNT];
+  logic [31:0] frame_count;
+  logic irq_expected;
+  int index_hold;
+  int index_status;
+  int index_enable;
+  int index_width;
+  int index_height;
+  int index_frame_count;
+  int index_gain;
+  int counter_index[EVENTS_W];
+
+  int checks = 0;
+  int errors = 0;
+  string test_name = "";
+
+  // transfer monitor state
+  int access_cycles = 0;
+  int expected_waits = 1;
+  logic [31:0] read_expected;
+  bit read_mapped;
+  logic [31:0] last_rdata;
+  logic last_slverr;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 40) $display("ERROR [%s] t=%0t %s", test_name, $time, text);
+  endfunction
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) fail(text);
+  endfunction
+
+  function automatic logic [31:0] ones(int width);
+    return (width >= 32) ? 32'hFFFF_FFFF : ((32'd1 << width) - 1);
+  endfunction
+
+  function automatic int find_field(string register, string field);
+    foreach (fields[i]) begin
+      if (fields[i].register == register && fields[i].field == field) return i;
+    end
+    $fatal(1, "field %s.%s missing from the specification table", register, field);
+    return -1;
+  endfunction
+
+  // reset values of the model
+  function automatic void model_reset();
+    foreach (fields[i]) begin
+      value[i] = fields[i].reset;
+      active[i] = fields[i].reset;
+    end
+    frame_count = '0;
+    irq_expected = 1'b0;
+  endfunction
+
+  function automatic logic [31:0] field_now(int i);
+    if (i == index_frame_count) return frame_count;
+    if (i == index_gain) return 32'(trk_regs_gain);
+    return value[i];
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [11:0] address, output bit is_mapped);
+    logic [31:0] data = '0;
+    is_mapped = 1'b0;
+    foreach (fields[i]) begin
+      if (fields[i].offset == {address[11:2], 2'b00}) begin
+        is_mapped = 1'b1;
+        data |= (field_now(i) & ones(fields[i].msb - fields[i].lsb + 1)) << fields[i].lsb;
+      end
+    end
+    return data;
+  endfunction
+
+  // register update for one completed write
+  function automatic void model_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] byte_mask;
+    byte_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    foreach (fields[i]) begin
+      logic [31:0] field_mask;
+      logic [31:0] written;
+      logic [31:0] merged;
+      int width;
+      if (fields[i].offset != {address[11:2], 2'b00}) continue;
+      width = fields[i].msb - fields[i].lsb + 1;
+      field_mask = ones(width) << fields[i].lsb;
+      written = ((data & byte_mask & field_mask) >> fields[i].lsb) & ones(width);
+      case (fields[i].access)
+        ACC_RW: begin
+          merged = (value[i] << fields[i].lsb) & ~byte_mask;
+          merged = (merged | (data & byte_mask)) & field_mask;
+          merged = merged >> fields[i].lsb;
+          if (i == index_width) begin
+            if (merged < 64) merged = 64;
+            if (merged > 3840) merged = 3840;
+            merged[0] = 1'b0;
+          end
+          if (i == index_height) begin
+            if (merged < 32) merged = 32;
+            if (merged > 2160) merged = 2160;
+          end
+          value[i] = merged;
+        end
+        ACC_WS: value[i] = value[i] | written;
+        ACC_W1C: value[i] = value[i] & ~written;
+        ACC_WC: value[i] = '0;
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // one clock of the register file as the specification describes it
+  function automatic void model_cycle(bit write_done, logic [11:0] address, logic [31:0] data,
+                                      logic [3:0] strobe, bit commit, logic [EVENTS_W-1:0] pulses);
+    logic [31:0] previous[FIELD_COUNT];
+    logic [31:0] status_before;
+    logic [31:0] enable_before;
+    bit held;
+    previous = value;
+    status_before = value[index_status];
+    enable_before = value[index_enable];
+    held = value[index_hold][0];
+
+    if (write_done) model_write(address, data, strobe);
+
+    if (commit) begin
+      foreach (fields[i]) begin
+        if (!fields[i].shadowed) continue;
+        if (fields[i].access == ACC_WS) begin
+          active[i] = held ? '0 : previous[i];
+          if (!held && previous[i] != 0) value[i] = value[i] & ~previous[i];
+        end else if (!held) begin
+          active[i] = previous[i];
+        end
+      end
+      if (!held) frame_count = frame_count + 1;
+    end
+
+    value[index_status] = value[index_status] | 32'(pulses);
+    for (int e = 0; e < EVENTS_W; e++) begin
+      int c = counter_index[e];
+      if (c < 0 || !pulses[e]) continue;
+      if (write_done && fields[c].offset == {address[11:2], 2'b00}) value[c] = 1;
+      else if (value[c] < CounterMax) value[c] = value[c] + 1;
+    end
+
+    irq_expected = |(status_before & enable_before);
+  endfunction
+
+  // compare every committed field with the active copy
+  function automatic void check_cfg();
+    foreach (fields[i]) begin
+      logic [31:0] seen;
+      int width;
+      if (fields[i].cfg == "") continue;
+      width = fields[i].msb - fields[i].lsb + 1;
+      seen = cfg_value(regs_cfg, i) & ones(width);
+      check(seen === (active[i] & ones(width)), $sformatf(
+            "regs_cfg %s (%s.%s) is %h, expected %h", fields[i].cfg, fields[i].register,
+            fields[i].field, seen, active[i]));
+    end
+    check(regs_cfg.model_base[5:0] == '0 && regs_cfg.mask_base0[3:0] == '0 &&
+              regs_cfg.mask_base1[3:0] == '0 && regs_cfg.tile_base0[3:0] == '0 &&
+              regs_cfg.tile_base1[3:0] == '0 && regs_cfg.mask_stride[3:0] == '0,
+          "regs_cfg low address bits not zero");
+  endfunction
+
+  // monitor, once per cycle after the inputs have settled
+  initial begin
+    forever begin
+      @(negedge clk);
+      #1;
+      if (!rst_n) begin
+        model_reset();
+        access_cycles = 0;
+        check(apb_pready === 1'b0 || !apb_psel, "pready high during reset");
+        check(irq === 1'b0, "irq high during reset");
+        continue;
+      end
+
+      check(irq === irq_expected, $sformatf("irq is %b, expected %b", irq, irq_expected));
+      check_cfg();
+
+      if (apb_psel && apb_penable) begin
+        if (access_cycles == 0) read_expected = model_read(apb_paddr, read_mapped);
+        access_cycles++;
+        if (apb_pready) begin
+          check(access_cycles == expected_waits + 1, $sformatf(
+                "transfer at %h took %0d wait states, expected %0d", apb_paddr,
+                access_cycles - 1, expected_waits));
+          check(apb_pslverr === !read_mapped, $sformatf(
+                "pslverr %b at %h, mapped %b", apb_pslverr, apb_paddr, read_mapped));
+          if (!apb_pwrite) begin
+            check(apb_prdata === (read_mapped ? read_expected : 32'h0), $sformatf(
+                  "read %h returned %h, expected %h", apb_paddr, apb_prdata, read_expected));
+          end
+          last_rdata = apb_prdata;
+          last_slverr = apb_pslverr;
+          access_cycles = 0;
+        end else if (access_cycles > 4) begin
+          fail($sformatf("transfer at %h never completes", apb_paddr));
+          access_cycles = 0;
+        end
+      end
+
+      model_cycle(apb_psel && apb_penable && apb_pwrite && apb_pready, apb_paddr, apb_pwdata,
+                  apb_pstrb, fc_regs_commit, events_bits);
+    end
+  end
+
+  // drivers, all at the falling edge
+  task automatic apb_transfer(bit write, logic [11:0] address, logic [31:0] data,
+                              logic [3:0] strobe);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = write ? data : $urandom;
+    apb_pstrb = write ? strobe : 4'h0;
+    apb_pprot = 3'($urandom);
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #1;
+    while (!apb_pready) begin
+      @(negedge clk);
+      #1;
+      if (!rst_n) break;
+    end
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
+    apb_transfer(1'b1, address, data, strobe);
+  endtask
+
+  task automatic apb_read(logic [11:0] address);
+    apb_transfer(1'b0, address, '0, 4'h0);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic pulse_commit();
+    @(negedge clk);
+    fc_regs_commit = 1'b1;
+    events_bits[EV_FRAME_START] = 1'b1;
+    @(negedge clk);
+    fc_regs_commit = 1'b0;
+    events_bits[EV_FRAME_START] = 1'b0;
+  endtask
+
+  task automatic pulse_events(logic [EVENTS_W-1:0] pulses);
+    @(negedge clk);
+    events_bits = pulses;
+    @(negedge clk);
+    events_bits = '0;
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    fc_regs_commit = 1'b0;
+    events_bits = '0;
+    idle(3);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic read_all();
+    bit seen[1024];
+    foreach (fields[i]) begin
+      int word = int'(fields[i].offset >> 2);
+      if (seen[word]) continue;
+      seen[word] = 1'b1;
+      apb_read(fields[i].offset);
+    end
+  endtask
+
+  function automatic bit writable(int i);
+    return fields[i].access inside {ACC_RW, ACC_WS};
+  endfunction
+
+  // tests
+  task automatic test_reset_values();
+    test_name = "reset values";
+    apply_reset();
+    idle(2);
+    read_all();
+  endtask
+
+  task automatic test_first_cycle();
+    test_name = "first cycle after reset";
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(2);
+    // setup driven in the cycle in which reset is released
+    rst_n = 1'b1;
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr = 12'h048;
+    apb_pwdata = 32'h0012_0345;
+    apb_pstrb = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #1;
+    while (!apb_pready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_read(12'h048);
+
+    // setup cycle during reset, so two wait states
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = 12'h000;
+    idle(2);
+    rst_n = 1'b1;
+    apb_penable = 1'b1;
+    expected_waits = 2;
+    #1;
+    while (!apb_pready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    expected_waits = 1;
+    read_all();
+  endtask
+
+  task automatic test_masks();
+    bit done[1024];
+    test_name = "access masks";
+    apply_reset();
+    foreach (fields[i]) begin
+      int word = int'(fields[i].offset >> 2);
+      if (done[word]) continue;
+      done[word] = 1'b1;
+      apb_write(fields[i].offset, 32'hFFFF_FFFF);
+      apb_read(fields[i].offset);
+      apb_write(fields[i].offset, 32'h0000_0000);
+      apb_read(fields[i].offset);
+      for (int lane = 0; lane < 4; lane++) begin
+        apb_write(fields[i].offset, 32'hA5C3_5A3C, 4'(1 << lane));
+        apb_read(fields[i].offset);
+      end
+      apb_write(fields[i].offset | 12'h003, 32'h1234_5678, 4'b0101);
+      apb_read(fields[i].offset | 12'h002);
+    end
+    read_all();
+
+    // width and height clamps
+    begin
+      apb_write(12'h040, 32'h0001_0003, 4'hF);
+      apb_read(12'h040);
+      apb_write(12'h040, 32'h0FFF_0F01, 4'hF);
+      apb_read(12'h040);
+      apb_write(12'h040, 32'h0000_0081, 4'h1);
+      apb_read(12'h040);
+      apb_write(12'h040, 32'h0000_0F41, 4'h3);
+      apb_read(12'h040);
+      apb_write(12'h040, 32'h0435_0000, 4'hC);
+      apb_read(12'h040);
+    end
+    apply_reset();
+  endtask
+
+  task automatic write_random_shadow();
+    bit done[1024];
+    foreach (fields[i]) begin
+      int word = int'(fields[i].offset >> 2);
+      if (done[word] || !fields[i].shadowed) continue;
+      done[word] = 1'b1;
+      apb_write(fields[i].offset, $urandom, 4'(1 + $urandom_range(0, 14)));
+    end
+  endtask
+
+  task automatic test_commit();
+    test_name = "commit";
+    apply_reset();
+    for (int round = 0; round < 3; round++) begin
+      write_random_shadow();
+      idle(3);
+      pulse_commit();
+      idle(2);
+      apb_read(12'h00C);
+    end
+
+    // write completing in the commit cycle, data and command bit
+    test_name = "write in commit cycle";
+    for (int kind = 0; kind < 3; kind++) begin
+      logic [11:0] address;
+      logic [31:0] data;
+      address = (kind == 0) ? 12'h048 : 12'h008;
+      data = (kind == 0) ? 32'h0011_0777 : ((kind == 1) ? 32'h0000_0004 : 32'h0000_0001);
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b1;
+      apb_paddr = address;
+      apb_pwdata = data;
+      apb_pstrb = 4'hF;
+      @(negedge clk);
+      apb_penable = 1'b1;
+      @(negedge clk);
+      fc_regs_commit = 1'b1;
+      events_bits[EV_FRAME_START] = 1'b1;
+      @(negedge clk);
+      fc_regs_commit = 1'b0;
+      events_bits[EV_FRAME_START] = 1'b0;
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      idle(2);
+      apb_read(address);
+      pulse_commit();
+      idle(2);
+      apb_read(address);
+      apb_read(12'h00C);
+      apb_write(12'h008, 32'h0);
+      pulse_commit();
+    end
+  endtask
+
+  task automatic test_hold();
+    test_name = "hold";
+    apply_reset();
+    apb_write(12'h008, 32'h0000_0004);
+    pulse_commit();
+    idle(2);
+    apb_read(12'h008);
+    apb_write(12'h008, 32'h0000_0001);
+    write_random_shadow();
+    apb_write(12'h008, 32'h0000_0005);
+    apb_write(12'h108, 32'h0000_0007);
+    pulse_commit();
+    idle(2);
+    apb_read(12'h00C);
+    apb_read(12'h008);
+    apb_read(12'h108);
+    pulse_commit();
+    idle(1);
+    apb_write(12'h008, 32'h0000_0000, 4'h1);
+    idle(1);
+    pulse_commit();
+    idle(2);
+    apb_read(12'h008);
+    apb_read(12'h108);
+    apb_read(12'h00C);
+    pulse_commit();
+    idle(2);
+    read_all();
+  endtask
+
+  task automatic test_w1c_and_irq();
+    test_name = "w1c and irq";
+    apply_reset();
+    apb_write(12'h014, 32'h0000_03FF);
+    for (int e = 0; e < EVENTS_W; e++) begin
+      pulse_events(EVENTS_W'(1 << e));
+      idle(2);
+      apb_read(12'h010);
+      // clear in the same cycle as a new set of the same cause
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b1;
+      apb_paddr = 12'h010;
+      apb_pwdata = 32'(1 << e);
+      apb_pstrb = 4'hF;
+      @(negedge clk);
+      apb_penable = 1'b1;
+      @(negedge clk);
+      events_bits = EVENTS_W'(1 << e);
+      @(negedge clk);
+      events_bits = '0;
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      idle(2);
+      apb_read(12'h010);
+      apb_write(12'h010, 32'(1 << e));
+      idle(2);
+      apb_read(12'h010);
+    end
+
+    // enable against status
+    for (int round = 0; round < 20; round++) begin
+      apb_write(12'h014, $urandom, 4'(1 + $urandom_range(0, 14)));
+      pulse_events(EVENTS_W'($urandom));
+      idle($urandom_range(0, 3));
+      apb_write(12'h010, $urandom);
+    end
+    apb_write(12'h010, 32'hFFFF_FFFF);
+    idle(3);
+  endtask
+
+  task automatic test_counters();
+    test_name = "counters";
+    apply_reset();
+    for (int round = 0; round < 30; round++) begin
+      pulse_events(EVENTS_W'($urandom));
+      idle($urandom_range(0, 2));
+    end
+    read_all();
+
+    // read sampled in the cycle of an increment
+    for (int e = 2; e < EVENTS_W; e++) begin
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b0;
+      apb_paddr = fields[counter_index[e]].offset;
+      @(negedge clk);
+      apb_penable = 1'b1;
+      events_bits = EVENTS_W'(1 << e);
+      @(negedge clk);
+      events_bits = '0;
+      @(negedge clk);
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      apb_read(fields[counter_index[e]].offset);
+    end
+
+    // clear in the cycle of an increment
+    for (int e = 2; e < EVENTS_W; e++) begin
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b1;
+      apb_paddr = fields[counter_index[e]].offset;
+      apb_pwdata = $urandom;
+      apb_pstrb = 4'($urandom);
+      @(negedge clk);
+      apb_penable = 1'b1;
+      @(negedge clk);
+      events_bits = EVENTS_W'(1 << e);
+      @(negedge clk);
+      events_bits = '0;
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      apb_read(fields[counter_index[e]].offset);
+    end
+
+    // saturation
+    @(negedge clk);
+    events_bits = '1;
+    idle(CounterMax + 3);
+    events_bits = '0;
+    read_all();
+    apb_write(fields[counter_index[EV_READ_ERROR]].offset, 32'h0, 4'h0);
+    read_all();
+  endtask
+
+  task automatic test_gain();
+    test_name = "gain readback";
+    trk_regs_gain = 16'h5123;
+    idle(3);
+    apb_read(12'h018);
+    trk_regs_gain = GAIN_ONE;
+    idle(3);
+    apb_read(12'h018);
+  endtask
+
+  task automatic test_reset_in_traffic();
+    test_name = "reset in traffic";
+    apply_reset();
+    apb_write(12'h014, 32'h0000_00FF);
+    apb_write(12'h048, 32'h0015_1234);
+    pulse_commit();
+    pulse_events(10'h3FF);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = 12'h044;
+    apb_pwdata = 32'h0000_0F00;
+    apb_pstrb = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    // the monitor checks pready low through reset
+    idle(4);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    rst_n = 1'b1;
+    idle(1);
+    read_all();
+  endtask
+
+  task automatic test_unmapped();
+    test_name = "unmapped";
+    apply_reset();
+    for (int word = 0; word < 1024; word++) begin
+      apb_read(12'(word << 2));
+    end
+    for (int word = 0; word < 1024; word++) begin
+      if (mapped[word]) continue;
+      apb_write(12'(word << 2), 32'hFFFF_FFFF);
+      check(last_slverr === 1'b1, $sformatf("no pslverr on write to %h", word << 2));
+    end
+    read_all();
+  endtask
+
+  initial begin
+    spec_fields(fields);
+    spec_events(events);
+    if (fields.size() != FIELD_COUNT || events.size() != EVENTS_W)
+      $fatal(1, "specification tables incomplete");
+    foreach (fields[i]) mapped[fields[i].offset>>2] = 1'b1;
+    index_hold = find_field("CTRL", "HOLD");
+    index_status = find_field("IRQ_STATUS", "STATUS");
+    index_enable = find_field("IRQ_ENABLE", "ENABLE");
+    index_width = find_field("FRAME_SIZE", "WIDTH");
+    index_height = find_field("FRAME_SIZE", "HEIGHT");
+    index_frame_count = find_field("FRAME_COUNT", "COUNT");
+    index_gain = find_field("GAIN", "GAIN");
+    foreach (counter_index[e]) counter_index[e] = -1;
+    foreach (events[e]) begin
+      if (!events[e].has_counter) continue;
+      foreach (fields[i]) begin
+        if (fields[i].offset == events[e].counter) counter_index[events[e].bit_index] = i;
+      end
+    end
+    model_reset();
+
+    test_reset_values();
+    test_first_cycle();
+    test_masks();
+    test_commit();
+    test_hold();
+    test_w1c_and_irq();
+    test_counters();
+    test_gain();
+    test_reset_in_traffic();
+    test_unmapped();
+
+    idle(4);
+    if (errors != 0) begin
+      $display("tb_regs: FAIL, %0d of %0d checks failed", errors, checks);
+      $fatal(1, "register tests failed");
+    end
+    $display("tb_regs: PASS, %0d checks", checks);
+    $finish;
+  end
+
+endmodule
