@@ -89,17 +89,34 @@ def load(table, units):
     return result
 
 
-def run_one(root, build, row):
-    ident, unit, path, number, kind, op, old, new, test = row
-    copy = os.path.join(build, ident)
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    for item in ("rtl", "dv", "tools", "syn", "Makefile"):
+def copy_tree(root, copy):
+    for item in os.listdir(root):
+        if item in ("build", ".git"):
+            continue
         source = os.path.join(root, item)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(copy, item))
         else:
             shutil.copy(source, os.path.join(copy, item))
+
+
+def baseline(root, build, test):
+    copy = os.path.join(build, "baseline-" + test)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    copy_tree(root, copy)
+    result = subprocess.run(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
+                            capture_output=True, text=True, timeout=1200)
+    shutil.rmtree(copy, ignore_errors=True)
+    return result.returncode == 0, result.stdout[-2000:] + result.stderr[-2000:]
+
+
+def run_one(root, build, row):
+    ident, unit, path, number, kind, op, old, new, test = row
+    copy = os.path.join(build, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    copy_tree(root, copy)
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.readlines()
@@ -122,6 +139,10 @@ def run_one(root, build, row):
         result = subprocess.run(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
                                 capture_output=True, text=True, timeout=1200)
         status = "killed" if result.returncode != 0 else "survived"
+        if status == "killed":
+            reason = [line for line in (result.stdout + result.stderr).splitlines()
+                      if re.search(r"fail|error|mismatch|assert|watchdog", line, re.I) and not line.startswith("make")][-1:]
+            test += f" ({reason[0][:120] if reason else 'no output'})"
     except subprocess.TimeoutExpired:
         status = "survived"
         test += " (wall-clock time-out, which is no kill)"
@@ -132,8 +153,14 @@ def run_one(root, build, row):
 def run(table, build, units, jobs):
     root = os.getcwd()
     counts = {"killed": 0, "survived": 0, "dropped": 0}
+    rows = load(table, units)
+    for test in sorted({row[8] for row in rows}):
+        passed, log = baseline(root, build, test)
+        if not passed:
+            print(f"unmutated design fails {test}, so no mutant can be judged:\n{log}")
+            return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, root, build, row) for row in load(table, units)]
+        futures = [pool.submit(run_one, root, build, row) for row in rows]
         for future in futures:
             status, message = future.result()
             counts[status] += 1
