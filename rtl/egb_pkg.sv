@@ -8,7 +8,6 @@ package egb_pkg;
   localparam int unsigned COORD_W = 12;
   localparam int unsigned PAIR_W = COORD_W - 1;
   localparam int unsigned ZONES = 16;
-  localparam int unsigned ZONE_ID_W = 4;
   localparam int unsigned FRAME_SEQ_W = 8;
 
   // video
@@ -76,8 +75,6 @@ package egb_pkg;
     logic [WEIGHT_W-1:0] w1;
     logic [WEIGHT_W-1:0] w0;
   } egb_pix_model_t;
-
-  localparam int unsigned PIX_MODEL_W = $bits(egb_pix_model_t);
 
   // model record of a pixel pair, pixel 0 in the low bits
   typedef struct packed {

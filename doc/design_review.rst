@@ -1,0 +1,173 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had
+only the requirements and the plan, and again later by reading the plan and
+the requirements. Each finding below is a case that failed on the plan. The
+last column names the test or run that covers it, and says so plainly where
+that test is not yet written or does not yet pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 31 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Static scene, 6 LSB noise, k\ :sup:`2` 6.25, 300 frames. With a
+       Q10.5 mean and Q10.1 variance on every component, updates below half
+       an LSB round to zero and mask disagreement against the double model
+       reaches about 1% at alpha 1/1024.
+     - high
+     - Slot-dependent precision: slot 0 mean Q10.8 and variance Q10.5, slots 1
+       and 2 coarser (`Pixel processing`, record layout). Round half to even
+       at every narrowing step.
+     - ``make sweep`` (fixed-point against double model at alpha 1/16, 1/32,
+       1/256, 1/1024); ``make accuracy``
+   * - R2
+     - Dark shoppers (luma 200) over 10% of a floor at luma 600. A plain sum
+       ratio gives a gain of 0.933 and the whole frame turns foreground.
+     - high
+     - Log-ratio histogram of stable pixels, majority test on the fullest bin
+       and its neighbours, ratio of sums over those bins only.
+     - ``make test-top``, dark walker scene (gain must stay exactly one) and
+       step scenes
+   * - R3
+     - A red box left on a grey floor. Foreground by chroma blocked the
+       chroma update, so the pixels stayed foreground forever. A mono to
+       color switch did the same with stale chroma.
+     - high
+     - Chroma update gated on the luma decision alone, gain applied to the
+       chroma offsets, a mono/color change invalidates the model.
+     - ``make test-engine`` (chroma update cases); left-object and mono to
+       color scenes are in the test plan and not yet written
+   * - R4
+     - 4K, line 1000 short, then the next start of frame. The cut frame never
+       reaches full acknowledgement, so the next frame's fetch waits forever.
+     - high
+     - A cut frame is closed at the cut. The fence opens when the previous
+       frame is closed with no write outstanding.
+     - ``make model`` (protocol model); ``make test-dma`` cut cases;
+       ``make test-top`` missing end of frame cases
+   * - R5
+     - The first frame after reset is cut at line 100, or a write returns
+       SLVERR. Garbage records are then trusted as valid.
+     - high
+     - Line initialization map, set by every invalidation and by write
+       errors, cleared only by a full OKAY write of the line. Zone resets stay
+       pending until a frame passes the zone.
+     - ``make test-top`` (cut initializing frame, write SLVERR, zone reset in
+       a cut frame)
+   * - R6
+     - Padding of the open line plus a chain draining its rows after an early
+       start of frame overflowed the input FIFO in 18 of 20 seeds.
+     - high
+     - A start of frame cuts the frame where it stands, without padding. The
+       engine sends a cut marker and every window unit drops the rows it
+       holds.
+     - ``make test-top`` truncated line, missing end of frame, good frame
+       under memory stress with the cut at the start, middle and end of a line
+   * - R7
+     - 30% lighting step with a frozen zone. Frozen pixels were written back
+       without the gain, so the zone turned foreground from the second frame.
+     - medium
+     - Frozen and padding pixels write back the gain-rescaled record without
+       learning and are left out of the tracker.
+     - ``make test-engine`` (freeze with gain cases); ``make test-top``
+       frozen zone under a step
+   * - R8
+     - A constant 2 us read latency at 4K30 timing needs 11.52 B per clock
+       while 8 reads of 1 KB deliver 11.0, so the FIFO overflows around line
+       16 of a 3840x32 strip.
+     - medium
+     - None at the default, which keeps eight reads in flight. The count is a
+       parameter, and ten cover a constant 2 us. The limit of 1.91 us at the
+       default is documented.
+     - ``make test-dma`` rate figures at constant 1.9 and 2.0 us;
+       ``make test-stress``
+   * - R9a
+     - Fast learning at the initialization frame would use a rate of one and
+       a weight of one that Q0.16 cannot hold.
+     - low
+     - Initialization sets the count to 1 and one is encoded as 0xFFFF.
+     - ``make test-engine``; first frames in ``make test-top``
+   * - R9b
+     - A writeback credit of one record cannot cover the engine's depth.
+     - low
+     - Credits cover the whole engine depth.
+     - ``make test-dma`` (write latency with W and B ready deasserted)
+   * - R9c
+     - Denoise of a background pixel that matched nothing must use the
+       rank-0 mean, or its output noise is near -9 dB.
+     - low
+     - Rank-0 mean as the target (see also N1).
+     - not built: the denoise blender is not part of this release
+   * - R9d
+     - A read burst that straddles two lines must wait for the last line it
+       touches.
+     - low
+     - The fence compares the last line of each burst.
+     - ``make model``; ``make test-dma`` straddling cases
+   * - R9e
+     - A beat with tuser while a long line is being dropped must start the
+       new frame.
+     - low
+     - tuser always starts a frame.
+     - ``make test-top`` (last line without tlast, then a good frame)
+   * - R9f
+     - 40-bit words across two 39-bit macros waste area.
+     - low
+     - Words fill the 256-bit macros.
+     - ``make synth`` macro list
+   * - N1
+     - 5x5 morphology over a converged background of 500. A strap 4 pixels
+       wide at 800 is opened out of the mask, so the blender pulls it to the
+       rank-0 mean and it disappears from the video. Shadow pixels are pulled
+       to the unshadowed mean.
+     - medium
+     - An unmatched pixel takes the rank-0 mean only within five rank-0
+       standard deviations. Every other unmatched pixel and every shadow
+       pixel goes through the spatial filter (`Post-engine chain`).
+     - not built: rule in the specification and case in the test plan
+   * - N2
+     - Alpha 1/1024, Cb mean 512, white balance moves Cb to 532. Each update
+       of 0.02 rounds to zero in Q10.4, so the chroma mean never moves.
+     - medium
+     - The chroma update is rounded with a dither hashed from pair position
+       and frame number, so its expected value is exact (`Pixel processing`,
+       chroma update).
+     - ``make test-engine`` (bit exact against the model); a slow chroma
+       drift scene is in the test plan
+   * - N3
+     - First frame after reset, line 100 ends 840 pixels short. The padding
+       pixels have no sample, yet their line is written and acknowledged, so
+       the next frame trusts 840 garbage records.
+     - high
+     - A padding pixel of an initialized pair writes a legal record with
+       count 0, and a record read with count 0 is initialized.
+     - ``make test-engine`` (padding in initialized pairs); ``make test-top``
+       short line in the first frame
+   * - N4
+     - A 30% drop in light (ratio 0.70) falls outside histogram bins spanning
+       half an octave each way, so the gain stays one.
+     - high
+     - 40 bins covering 0.625 octave each way, with the rule for values
+       beyond the range (`Illumination tracker`).
+     - ``make test-top`` steps of +30% and -30%
+   * - N5
+     - A late OKAY of a cut frame's line arrives after the next frame's model
+       reset set every map bit, and clears one.
+     - high
+     - A line report clears its bit only when its frame is not older than the
+       last invalidation (`Video streams and frames`, line initialization
+       map).
+     - ``make test-top`` late write response against a model reset
+   * - N6
+     - A cut at pixel 2,000 of a line leaves that output line without tlast.
+     - medium
+     - The output stage completes the open line to the frame width with
+       padding and tlast before the next frame.
+     - ``make test-top`` cut frame output line

@@ -1,0 +1,181 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model written
+from the specification (the interface document and its sections). The model
+and the tests come from engineers who did not read the RTL. Where the RTL and
+the model disagree, the specification decides which one is fixed. Expected
+values always come from the model or from an independent computation, never
+from the design.
+
+Every test is self-checking, runs on fixed seeds and exits non-zero on a
+mismatch, an assertion, a missing input file or a cycle watchdog. Bound
+checker modules hold each unit's concurrent assertions and are compiled into
+every simulation.
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Model
+     - Use
+   * - fixed-point engine and tracker model (``dv/model``)
+     - bit-exact records, results, tracker samples and gains, written from
+       `Pixel processing` and `Illumination tracker`
+   * - double-precision model (``dv/model``)
+     - the same algorithm in real arithmetic, for mean bias, mask
+       disagreement and noise figures
+   * - block transaction model (``dv/top/model``)
+     - frame control, length recovery, cut frames, zones, the line
+       initialization map, the model memory image and the output stream,
+       calling the engine and tracker models
+   * - tracker reference (``dv/tracker``)
+     - a short Python computation of the tracker's formulas, used by the
+       tracker's own testbench
+   * - AXI4 memory (``dv/common/axi_mem.h``)
+     - per-burst latency, random ready and valid deassertion on every
+       channel, SLVERR and DECERR injection, protocol checks on the manager
+       side
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Target
+     - Unit
+     - Content
+   * - ``test-regs``
+     - register file
+     - reset values and access masks taken from the register tables of the
+       specification at build time, byte strobes, clamps, W1C against a
+       simultaneous set, commit and hold, self-clearing commands, irq
+       latency, counter saturation and clear, unmapped addresses, an access
+       in the first cycle after reset, reset in mid-transfer
+   * - ``test-dma``
+     - fetch and writeback DMAs with the fence
+     - record scoreboard (read once and written once per frame, address
+       order, read data equals the last acknowledged write), straddling and
+       4 KB bursts, cut frames, geometry change, read and write errors, reset
+       in mid-traffic, sustained record rate under latency and backpressure
+   * - ``test-engine``
+     - mixture engine
+     - random records and pixels against the fixed-point model, pixel by
+       pixel and record by record, with tight and roomy credits
+   * - ``test-tracker``, ``test-model``
+     - illumination tracker
+     - static, +30%, -30% and dark-walker scenes plus random frames against
+       the Python reference and against the fixed-point tracker model
+   * - ``sweep``
+     - fixed-point model
+     - precision sweep against the double model at alpha 1/16, 1/32, 1/256
+       and 1/1024, failing on a missed target
+   * - ``test-top``
+     - whole block
+     - the cases of ``dv/tests/cases/top_*.case`` through the C++ harness
+       with random initial state, checked beat by beat and record by record
+       against the block model
+   * - ``test-stress``
+     - whole block
+     - 3840x32 strips at the 4K30 line timing with memory latency and
+       backpressure, overflow and output rate figures
+   * - ``accuracy``
+     - whole block
+     - mean bias and mask disagreement after 300 frames against the double
+       model
+
+Top-level cases
+---------------
+
+Each case file names its scene, configuration, injected faults and the
+checks that apply. The runner reads ``dv/top/KNOWN_FAILING``, where a case
+that is expected to fail is listed with its reason. Such a case still runs and
+its result is printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Purpose
+   * - ``top_main_mono_64x32``, ``top_main_color_128x32``
+     - main path, bit exact over many frames, output back-pressure
+   * - ``top_main_shadows_64x32``
+     - moving shadows in color, fast learning ending mid-run
+   * - ``top_random_config``
+     - a new configuration every frame, taken at the next start of frame
+   * - ``top_input_errors``
+     - short line, long line, missing tlast, extra lines, missing end of
+       frame, tuser in mid-line, beats before the first tuser
+   * - ``top_cut_stress``
+     - truncated line, missing end of frame, good frame under memory stress,
+       with the cut at the start, middle and end of a line
+   * - ``top_cut_tlast``
+     - an output line cut in mid-line ends with tlast
+   * - ``top_read_error``, ``top_write_error``
+     - SLVERR and DECERR on single bursts
+   * - ``top_late_write_cut``
+     - late write responses of a cut frame against a model reset
+   * - ``top_zone_reset_cut``
+     - zone reset committed with a frame that is cut before the zone ends
+   * - ``top_reset_mid``
+     - reset in mid-traffic and an access on every port in the first cycle
+       after it
+   * - ``top_registers``
+     - register map seen from the block's ports
+   * - ``top_track_static``, ``top_track_up``, ``top_track_down``,
+       ``top_track_dark_walker``, ``top_track_frozen``
+     - gain exactly one on a static scene, +30% and -30% steps followed in
+       one frame, no gain from a dark walker over a tenth of the frame, a
+       frozen zone under a step
+
+Cover points
+------------
+
+A run fails when one of its cover points is never reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Where
+     - Cover points
+   * - ``test-engine``
+     - initialization by the line map, by a read error, by count 0 and with
+       padding in the pair; half pair; gain above, below and at one; carry
+       gain; mono and color pairs; fast rate; frozen and padding pixels;
+       luma at 0 and 1023; stable samples; match at each rank; no match
+       with and without replacement; foreground by chroma; weights reaching
+       one; cut after an even and after an odd pixel; cut at a line end
+   * - ``test-dma``
+     - bursts split at 4 KB, bursts straddling lines, final half beat, read
+       held by the fence, fence opened by closure, read and write errors,
+       cut at the start, middle and end of a line
+   * - ``test-top``
+     - every event of the interrupt status, cut marker at each line
+       position, bypass frame, padding pixels, initialized lines
+
+Planned and not yet written
+---------------------------
+
+The following cases belong to units or scenes that are not yet part of the
+release. They are kept here so that they are written with those units.
+
+* A thin bright strap over a converged background under 5x5 morphology must
+  stay visible in the denoised output.
+* A slow chroma drift at alpha 1/1024 (Cb 512 to 532) must be absorbed.
+* A left object, a mono to color switch and a lighting step on a colored
+  scene must all return to background.
+* Output noise on converged background at alpha 1/32 within 1.5 dB of the
+  EMA floor.
+* Morphology output equal to SciPy's binary opening and closing.
+* Zone and tile counts against the model, and the zone bank swap against an
+  APB read.
+
+Line and branch coverage is measured with Verilator on the top-level harness
+(``top-coverage``); it is not yet a CI target.

@@ -1,0 +1,8 @@
+bind egb_frame_ctrl egb_frame_ctrl_chk u_frame_ctrl_chk (.*);
+bind egb_input_fifo egb_input_fifo_chk #(
+    .DEPTH(DEPTH),
+    .WORD_ENTRIES(WORD_ENTRIES),
+    .RAM_WORDS(RAM_WORDS)
+) u_input_fifo_chk (.*);
+bind egb_line_map egb_line_map_chk u_line_map_chk (.*);
+bind egb_out egb_out_chk u_out_chk (.*);

@@ -1,0 +1,10 @@
+rtl/egb_pkg.sv
+rtl/egb_ram_1p.sv
+rtl/egb_fifo.sv
+rtl/egb_reset_sync.sv
+-f rtl/regs.f
+-f rtl/dma.f
+-f rtl/engine.f
+-f rtl/tracker.f
+-f rtl/fc.f
+rtl/egb_top.sv
