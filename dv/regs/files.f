@@ -1,2 +1,3 @@
 rtl/egb_pkg.sv
 rtl/egb_regs.sv
+rtl/chk/egb_regs_chk.sv

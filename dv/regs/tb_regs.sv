@@ -36,7 +36,7 @@ module tb_regs;
 
   // dut
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic apb_psel = 1'b0;
   logic apb_penable = 1'b0;
   logic apb_pwrite = 1'b0;
@@ -140,10 +140,10 @@ module tb_regs;
   // reset values of the model
   function automatic void model_reset();
     foreach (fields[i]) begin
-      value[i] = fields[i].reset;
+      value[i]  = fields[i].reset;
       active[i] = fields[i].reset;
     end
-    frame_count = '0;
+    frame_count  = '0;
     irq_expected = 1'b0;
   endfunction
 
@@ -194,9 +194,9 @@ module tb_regs;
           end
           value[i] = merged;
         end
-        ACC_WS: value[i] = value[i] | written;
+        ACC_WS:  value[i] = value[i] | written;
         ACC_W1C: value[i] = value[i] & ~written;
-        ACC_WC: value[i] = '0;
+        ACC_WC:  value[i] = '0;
         default: ;
       endcase
     end
@@ -247,15 +247,21 @@ module tb_regs;
       int width;
       if (fields[i].cfg == "") continue;
       width = fields[i].msb - fields[i].lsb + 1;
-      seen = cfg_value(regs_cfg, i) & ones(width);
+      seen  = cfg_value(regs_cfg, i) & ones(width);
       check(seen === (active[i] & ones(width)), $sformatf(
-            "regs_cfg %s (%s.%s) is %h, expected %h", fields[i].cfg, fields[i].register,
-            fields[i].field, seen, active[i]));
+            "regs_cfg %s (%s.%s) is %h, expected %h",
+            fields[i].cfg,
+            fields[i].register,
+            fields[i].field,
+            seen,
+            active[i]
+            ));
     end
-    check(regs_cfg.model_base[5:0] == '0 && regs_cfg.mask_base0[3:0] == '0 &&
+    check(
+        regs_cfg.model_base[5:0] == '0 && regs_cfg.mask_base0[3:0] == '0 &&
               regs_cfg.mask_base1[3:0] == '0 && regs_cfg.tile_base0[3:0] == '0 &&
               regs_cfg.tile_base1[3:0] == '0 && regs_cfg.mask_stride[3:0] == '0,
-          "regs_cfg low address bits not zero");
+        "regs_cfg low address bits not zero");
   endfunction
 
   // monitor, once per cycle after the inputs have settled
@@ -279,8 +285,11 @@ module tb_regs;
         access_cycles++;
         if (apb_pready) begin
           check(access_cycles == expected_waits + 1, $sformatf(
-                "transfer at %h took %0d wait states, expected %0d", apb_paddr,
-                access_cycles - 1, expected_waits));
+                "transfer at %h took %0d wait states, expected %0d",
+                apb_paddr,
+                access_cycles - 1,
+                expected_waits
+                ));
           check(apb_pslverr === !read_mapped, $sformatf(
                 "pslverr %b at %h, mapped %b", apb_pslverr, apb_paddr, read_mapped));
           if (!apb_pwrite) begin
@@ -707,6 +716,8 @@ module tb_regs;
   endtask
 
   initial begin
+    // a falling edge, so the asynchronous reset acts before the first clock
+    #1 rst_n = 1'b0;
     spec_fields(fields);
     spec_events(events);
     if (fields.size() != FIELD_COUNT || events.size() != EVENTS_W)
