@@ -11,3 +11,5 @@ SYNTH_RUN = tools/synth.sh $(1) $(2) $(3) $(4)
 EQUIV ?= eqcheck
 # place and route, OpenROAD command line
 PNR_EXE ?= laypnr
+# simulator: random two-state start of one module, $(call SIM_RANDOM_START,seed,module)
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
