@@ -60,7 +60,7 @@ def rows(unit, test_target, table):
     if os.path.exists(table):
         with open(table) as handle:
             existing = [line for line in handle if line.strip() and not line.startswith("#")]
-    next_id = len(existing) + 1
+    next_id = max([int(line.split("\t")[0][1:]) for line in existing] + [0]) + 1
     out = []
     for text in sys.stdin:
         path, number, kind, line = text.rstrip("\n").split("\t", 3)
@@ -152,7 +152,15 @@ def run_one(root, build, row):
 
 def run(table, build, units, jobs):
     root = os.getcwd()
-    counts = {"killed": 0, "survived": 0, "dropped": 0}
+    counts = {"killed": 0, "survived": 0, "dropped": 0, "equivalent": 0}
+    resolved = {}
+    resolved_path = os.path.join(os.path.dirname(table), "resolved.tsv")
+    if os.path.exists(resolved_path):
+        with open(resolved_path) as handle:
+            for text in handle:
+                if text.strip() and not text.startswith("#"):
+                    ident, how = text.rstrip("\n").split("\t", 1)
+                    resolved[ident] = how
     rows = load(table, units)
     for test in sorted({row[8] for row in rows}):
         passed, log = baseline(root, build, test)
@@ -163,9 +171,14 @@ def run(table, build, units, jobs):
         futures = [pool.submit(run_one, root, build, row) for row in rows]
         for future in futures:
             status, message = future.result()
+            ident = message.split()[0]
+            if status == "survived" and ident in resolved:
+                status = "equivalent"
+                message += f" ({resolved[ident]})"
             counts[status] += 1
             print(message, flush=True)
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, {counts['dropped']} dropped")
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['equivalent']} proved equivalent, {counts['dropped']} dropped")
     return 1 if counts["survived"] else 0
 
 

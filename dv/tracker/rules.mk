@@ -18,3 +18,5 @@ test-tracker: $(TRACKER_BUILD)/files.f $(TRACKER_BUILD)/vl/Vtb
 	$(TRACKER_BUILD)/vl/Vtb
 
 TEST_TARGETS += test-tracker
+include dv/tracker/reset.mk
+TEST_TARGETS += test-tracker-reset

@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Frames right after reset for the tracker reset bench, with expected gains from the tracker rules."""
+
+import random
+import sys
+
+from tracker_ref import BINS, CENTER, GAIN_MAX, GAIN_ONE, Tracker, Writer, div_even, log_value
+
+OUTSIDE = (200, 800)
+WIDE = (0x0001, 0xFFFF)
+
+
+def hardware_log(value):
+    # a pipeline register that no reset clears can hold 0, whose log the leading-one search gives as 0
+    return 0 if value == 0 else log_value(value)
+
+
+LOGS = [hardware_log(value) for value in range(1024)]
+
+
+def bin_of(luma, mean):
+    return ((LOGS[luma] - LOGS[mean]) >> 5) + CENTER
+
+
+# every (luma, mu0) pair of 10 bits by the bin it lands in, -1 outside the histogram
+GROUPS = {}
+for luma in range(1024):
+    for mean in range(1024):
+        index = bin_of(luma, mean)
+        GROUPS.setdefault(index if 0 <= index < BINS else -1, []).append((luma, mean))
+STABLE_PAIRS = {index: [(luma, mean) for luma, mean in members if 0 < luma < 1023 and 0 < mean < 1023]
+                for index, members in GROUPS.items() if index >= 0}
+
+
+def decide(cfg, count, total, luma_sum, mean_sum):
+    if cfg["en"] and count > 0 and 256 * count >= cfg["maj"] * total:
+        ratio = min(GAIN_MAX, div_even(luma_sum * 16384, mean_sum))
+        if abs(ratio - GAIN_ONE) > cfg["dead"]:
+            return min(max(ratio, cfg["lo"]), cfg["hi"])
+    return GAIN_ONE
+
+
+def peak_of(tracker):
+    peak = [index for index in (tracker.fullest - 1, tracker.fullest, tracker.fullest + 1) if 0 <= index < BINS]
+    return (peak, sum(tracker.count[index] for index in peak), sum(tracker.luma_sum[index] for index in peak),
+            sum(tracker.mean_sum[index] for index in peak))
+
+
+def histogram(pairs, extra_bin=None):
+    tracker = Tracker()
+    if extra_bin is not None:
+        tracker.total += 1
+        if extra_bin >= 0:
+            tracker.count[extra_bin] = 1
+            tracker.most = 1
+            tracker.fullest = extra_bin
+    for luma, mean in pairs:
+        tracker.add(luma, mean)
+    return tracker
+
+
+def escapes(pairs, cfg):
+    """Counts the values of one stray stable sample, counted ahead of the frame, that leave its gain unchanged."""
+    tracker = histogram(pairs)
+    _, count, luma_sum, mean_sum = peak_of(tracker)
+    expected = decide(cfg, count, tracker.total, luma_sum, mean_sum)
+    missed = 0
+    for index, members in GROUPS.items():
+        tracker = histogram(pairs, index)
+        peak, count, luma_sum, mean_sum = peak_of(tracker)
+        if index not in peak:
+            if decide(cfg, count, tracker.total, luma_sum, mean_sum) == expected:
+                missed += len(members)
+            continue
+        missed += sum(1 for luma, mean in members
+                      if decide(cfg, count, tracker.total, luma_sum + luma, mean_sum + mean) == expected)
+    return expected, missed
+
+
+def edge_frame(rng, peak_bin, total):
+    """Stable pixels in bins peak_bin - 1 to peak_bin + 1, one each, the rest outside the histogram.
+
+    The pixel of peak_bin comes first, so that bin is the fullest, and the majority is met with nothing
+    to spare. A stray sample counted ahead of the frame takes the fullest bin when it lands elsewhere, or
+    only adds to N, and the majority then fails. One that lands in peak_bin passes it, so the pixel of
+    peak_bin + 1 is given a large mu0 and the highest ratio of its bin, which moves the peak's ratio away
+    from any that a stray sample of peak_bin could have.
+    """
+    def light(index):
+        return min(STABLE_PAIRS[index], key=lambda pair: (pair[1], rng.random()))
+
+    heavy = max(STABLE_PAIRS[peak_bin + 1], key=lambda pair: (pair[1] >= 900, pair[0] / pair[1]))
+    rest = [light(peak_bin - 1), heavy] + [OUTSIDE] * (total - 3)
+    rng.shuffle(rest)
+    cfg = dict(en=1, maj=768 // total, dead=0, lo=WIDE[0], hi=WIDE[1])
+    assert 256 * 3 == cfg["maj"] * total
+    return [light(peak_bin)] + rest, cfg
+
+
+def run_edge_frame(writer, rng, peak_bin, total, stray):
+    """One edge frame. Its last pixel is not stable and leaves stray in the tracker's input register."""
+    pairs, cfg = edge_frame(rng, peak_bin, total)
+    unchanged, missed = escapes(pairs, cfg)
+    assert missed == 0, f"bin {peak_bin}: {missed} stray samples leave the gain unchanged"
+    writer.config(cfg["en"], cfg["maj"], cfg["dead"], cfg["lo"], cfg["hi"])
+    samples = [(0, luma, mean, True, rng.choice([0, 0, 0, 2])) for luma, mean in pairs]
+    samples.append((1, stray[0], stray[1], False, 0))
+    expected = writer.frame(samples, label=f"edge frame at bin {peak_bin}")
+    assert expected[0] != GAIN_ONE and expected[0] == unchanged, (expected, unchanged)
+    return expected
+
+
+def reset(writer):
+    writer.file.write("4\n")
+    writer.tracker = Tracker()
+
+
+def main():
+    path = sys.argv[1]
+    rng = random.Random(5)
+    writer = Writer(path)
+
+    # stray values left before each later reset: the corners, outside, and pixels of the next frame's bins
+    strays = [(0, 0), (1023, 1023), (0, 1023), (1023, 0), OUTSIDE]
+    peaks = [32, 3, 10, 16, 25, 36, 32, 3, 10, 16, 25, 36]
+    for step in range(len(strays), len(peaks) - 1):
+        follower = peaks[step + 1]
+        index = follower if step % 2 else rng.choice([follower - 2, follower - 1, follower + 1, follower + 2])
+        strays.append(rng.choice(STABLE_PAIRS[index]))
+
+    # the last edge frame is followed by no reset
+    strays.append(OUTSIDE)
+
+    # the first frame starts from the power-up state, every later one from a reset in between
+    frames = 0
+    for step, peak_bin in enumerate(peaks):
+        if step:
+            reset(writer)
+        total = rng.choice([48, 64, 96])
+        run_edge_frame(writer, rng, peak_bin, total, strays[step])
+        frames += 1
+
+    # a plain frame after the last one, without a reset
+    writer.config(1, 0, 0, *WIDE)
+    writer.frame([(0, 650, 500, True, 0)] * 8, label="frame without reset")
+    frames += 1
+
+    writer.file.write(f"3 {frames} {len(peaks) - 1}\n")
+    writer.file.close()
+    for label, gains in writer.results:
+        print(f"{label}: gain {gains[0]:#06x}")
+
+
+if __name__ == "__main__":
+    main()
