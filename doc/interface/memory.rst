@@ -1,0 +1,398 @@
+Model memory traffic
+--------------------
+
+The model fetch (``egb_fetch``) reads every pair record of a frame from DRAM
+in raster order, a line ahead of the engine, and the model writeback
+(``egb_writeback``) writes each updated record back in place. Both use the
+``m_axi_model`` port, the fetch on AR and R and the writeback on AW, W and B.
+The writeback publishes a line fence that keeps every read of frame n+1
+behind the write of the same record by frame n.
+
+Model region
+~~~~~~~~~~~~
+
+Record k of a frame (pair k in raster order, ``width/2`` pairs per line)
+sits at ``model_base + 32*k`` and is stored little-endian. A 64-byte beat at
+``model_base + 64*j`` holds record 2j in bits 255:0 and record 2j+1 in bits
+511:256. The region of a frame is ``16 * width * height`` bytes.
+
+``model_base`` must be a multiple of 64. Bits 5:0 are ignored by both units.
+The frame width must be at least 64 pixels, so a burst never holds the last
+record of more than one line at the fetch.
+
+Bus attributes
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Signal
+     - Value
+     - Note
+   * - ``arsize``, ``awsize``
+     - 6
+     - 64 bytes per beat
+   * - ``arburst``, ``awburst``
+     - 1
+     - INCR
+   * - ``arlen``, ``awlen``
+     - 0 to 15
+     - up to 16 beats (1 KB)
+   * - ``arid``, ``awid``
+     - 0
+     - one ID each way, so R and B return in issue order
+   * - ``arcache``, ``awcache``
+     - 4'b0011
+     - normal, non-cacheable, bufferable
+   * - ``arprot``, ``awprot``
+     - 3'b000
+     - unprivileged, secure, data
+   * - ``arqos``, ``awqos``
+     - 0
+     -
+   * - ``arlock``, ``awlock``
+     - 0
+     - normal access
+
+Bursts
+~~~~~~
+
+Both units cut the frame's region into bursts in address order. A burst ends
+after 16 beats, before a beat that starts a 4 KB page, or at the end of the
+frame, so no burst crosses a 4 KB boundary. The fetch and the writeback
+therefore split a complete frame at the same addresses. The writeback also
+ends a burst where a cut frame stops.
+
+When the frame ends on an even record (an odd number of records, or a cut
+after an even record), the last beat holds one record. The fetch reads the
+whole beat and discards the upper record. The writeback drives ``wstrb`` to
+``64'h0000_0000_FFFF_FFFF`` on that beat and all ones on every other beat.
+
+Up to ``FETCH_OUTSTANDING`` (default 8) read bursts and 16 write bursts are
+outstanding. The fetch takes about seven clocks to prepare each read burst,
+which is well inside the 32 clocks that a 16-beat burst lasts on R. The fetch reserves room for every beat of a burst in its buffer
+before it drives ``arvalid``, so R data never waits for space. ``rready``
+falls only in a cycle in which the buffer RAM is read toward the engine.
+The writeback drives W beats of a burst only after its AW was accepted.
+
+Read errors
+~~~~~~~~~~~
+
+A record carries ``err`` to the engine when the beat that carries it returned
+SLVERR or DECERR. The engine then initializes the pair and pulses
+``read_error``. The rest of the burst is used as usual.
+
+Write errors
+~~~~~~~~~~~~
+
+A B response of SLVERR or DECERR pulses ``wb_regs_write_error`` once per
+burst. The burst still counts as acknowledged for the fence. Every line that
+has a record in the burst is reported to the line map with ``error`` set, so
+the next frame initializes it.
+
+Line fence
+~~~~~~~~~~
+
+The writeback drives ``wb_fetch_fence`` from its B side. The fields describe
+the oldest frame that still has writes outstanding, or the last frame closed
+when none has.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``seq``
+     - sequence number of the fence frame
+   * - ``open``
+     - a write of the fence frame has been acknowledged and the frame is not
+       closed
+   * - ``lines_done``
+     - number of lines of the fence frame, counted from line 0, whose every
+       record has its B response
+   * - ``closed``
+     - the fence frame ended (``eof`` or a cut marker) and none of its writes
+       is outstanding
+
+The fence moves from frame n to frame n+1 at the first B response of frame
+n+1, which can only follow the closure of frame n because B responses return
+in order. Records of frame n+1 that reach the writeback earlier are written
+behind frame n's bursts and leave the fence alone. After reset the fence
+shows ``seq`` 0, ``closed`` set and ``lines_done`` 0.
+
+The fetch remembers the sequence number of the frame it read before (frame
+n). It drives ``arvalid`` for a burst of frame n+1 only when one of these
+holds:
+
+#. frame n+1 is the first frame read since reset;
+#. the fence has shown ``closed`` low at least once since reset, and one of
+   the three rules below holds.
+
+The rules that compare with frame n are:
+
+#. ``seq`` is between 1 and 127 frames ahead of frame n (modulo 256), so
+   frame n is closed;
+#. ``seq`` equals frame n and ``closed`` is set;
+#. ``seq`` equals frame n, frame n+1 has ``geom_change`` clear, and
+   ``lines_done`` is greater than the last line that any record of the burst
+   belongs to.
+
+``geom_change`` is set when the base, width or height differs from the
+previous model frame, or the previous frame was a bypass frame, so such a
+frame reads nothing before frame n closed.
+
+The rules assume that two consecutive model frames never carry the same
+sequence number. A bypass run whose length plus one is a multiple of 256
+breaks this, and the frame after the next one may then read early. The
+writeback itself tells frames apart by a toggle bit of its own, so only the
+fetch is exposed.
+
+Frames and cuts
+~~~~~~~~~~~~~~~
+
+The fetch takes a start (``fc_fetch_start`` with its snapshot) into a one
+entry holding register. The start takes effect when the previous frame has
+issued its last read, or, with ``fc_fetch_prev_cut`` set, when
+``eng_fetch_cut`` has been seen. The cut may arrive before or after the start.
+A second start while one is held is an interface error.
+
+On ``eng_fetch_cut`` the fetch stops issuing reads for the cut frame, drops
+every record of it that is buffered, and drops the R beats of every burst that
+is outstanding at that moment. Their buffer space is freed as the beats
+arrive. The engine ignores the records of initialized lines, but the fetch
+reads them like any other.
+
+The writeback takes ``model_base`` and ``seq`` from ``eng_snap`` (by the
+record's parity) at the record with ``sof``. It closes the frame at the record
+with ``eof`` or at a cut marker. The partial beat and partial burst are
+written at once, and ``closed`` follows once the frame has no write
+outstanding. Lines that a cut frame did not finish are never reported, so the
+line map keeps them marked.
+
+Reset
+~~~~~
+
+``rst_n`` clears every frame, queue, counter and credit. Reset must be applied
+to the memory side as well, because bursts outstanding at reset are forgotten.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+These rules were checked on a Murphi model of the two units and the memory
+(``make model``). Each rule lists the case that breaks it, which is also a
+directed test of the DMA testbench.
+
+#. Fence release as a new frame starts. While frame n has not yet had a write
+   acknowledged, the fence still shows frame n-1 as closed. The fetch of frame
+   n+1 compares ``seq`` with frame n, so it does not take that closure as
+   frame n's. Test: two frames of equal geometry with frame n's first B held
+   back, and frame n+1's first AR must wait for it.
+#. The fence moves on before the fetch has finished. Frame n closes and frame
+   n+1's first B arrives while the fetch of frame n+1 still has reads left.
+   Without rule 2 of the fence the fetch hangs. Test: frame n cut after two
+   pairs of line 0, then two good frames with write latency far below read
+   latency, and every frame must complete.
+#. A burst that straddles two lines waits for the last line it touches. With
+   a comparison against the first line, frame n+1 read a record of line 1
+   before frame n's write of it landed. Test: width 66 (33 pairs per line, so
+   read bursts straddle lines), frame n cut in line 1 with a long B latency on
+   its last burst, and frame n+1 of the same geometry.
+#. A change of base waits for closure. Without it, frame n+1 read an address
+   that frame n had not yet written. Test: frame n cut in line 1 with its last
+   B held back, and frame n+1 with ``model_base`` moved by 64 bytes. No AR of
+   frame n+1 may issue before frame n closes.
+#. The fence stays on frame n until frame n closes. A fence that followed the
+   first record of frame n+1 into the writeback let frame n+1's fetch pass
+   frame n's outstanding writes (or hung it). Test: frame n+1's first records
+   reach the writeback while frame n's last bursts wait for B, and ``seq``
+   must stay at frame n until then.
+#. A cut drops reads in flight. Without the drop, the next frame's engine took
+   a record of the cut frame. Test: cut with read bursts outstanding under
+   long read latency, and the next frame's first record must come from its
+   own base.
+#. A cut may arrive after the fetch delivered every record of its frame (the
+   cut follows the even pixel of the last pair). The drop finds nothing, and
+   the held start still waits for the cut. Test: cut after the last even
+   pixel of a frame.
+#. Every frame issues at least one pair before its cut marker. With a cut
+   marker straight after ``sof``, the frame controller committed a second
+   start while the first was still held. The fetch checker asserts that a
+   start never arrives while one is held. Test: none at unit level, since the
+   frame controller never produces this sequence.
+#. Frame n+1's records can reach the writeback while frame n's writes are
+   outstanding. They are buffered and written behind frame n's bursts, and
+   the line reports of frame n+1 start only after frame n closed. Test: short
+   blanking with a long B latency.
+#. The fence leaves reset showing ``seq`` 0 with ``closed`` set, which looks
+   exactly like a closed frame 0. When the first frame after reset has
+   sequence number 0, the second frame would read before any write of the
+   first had landed. The fetch therefore trusts the fence only after it has
+   once seen ``closed`` low. This case was found by the unit bench of the
+   RTL, not by the model, whose fence starts out invalid. Test: frames with
+   ``seq`` 0 and 1 straight after reset, with frame 0's B responses held
+   back.
+
+Murphi model
+~~~~~~~~~~~~
+
+The model holds frames of 2 lines of 3 records with one record per address,
+bursts of up to 2 records that never cross a multiple of 4 addresses, 2 read
+and 2 write bursts outstanding, a fetch buffer of 3 records and 2 write
+credits. A frame starts at address 0 or 1 and may carry ``geom_change``.
+Sequence numbers count modulo 3. The memory performs each read and each write
+burst at any time between its request and its response. Write bursts may end
+early at any record, so that the fence does not rely on the split points
+matching on both sides. An environment rule can stop all cuts, after which a
+state with nothing to do is reported as a deadlock.
+
+It checks that a record is written only by the frame that read it, that no
+frame reads an address before the previous writer's burst landed, that reads
+and writes move in address order within a frame, that the engine only takes
+records of its own frame, that R data arrives only for an open or dropped
+frame, and that the fence leaves a frame only once it is closed. It covers
+about 13 million states in under two minutes. ``make model`` also runs five
+rejected alternatives of the design and requires each to be caught.
+
+The model leaves out beats (a record stands for a beat, so half beats and
+strobes are not modelled), read and write errors, line reports and the line
+map, bypass frames (``geom_change`` stands in), changes of width and height
+(a change of base stands in), sequence numbers that wrap onto each other,
+reset, buffer RAM port sharing, and liveness beyond deadlock.
+
+Unit ports
+~~~~~~~~~~
+
+``egb_fetch`` has the parameters ``FETCH_OUTSTANDING`` (default 8) and
+``MAX_WIDTH`` (default 3840). Its buffer holds ``MAX_WIDTH/2`` records,
+rounded up to a power of two beats (2,048 records, 64 KB, at the default).
+Each buffer word holds one beat, so a single RAM read fills two records into
+a four-entry output register. With the engine taking a record every clock,
+a 40-clock read latency and no ready deassertion, the fetch delivered 5,760
+records of a 3840x3 frame in 5,760 clocks, twice the rate the engine needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 20 40
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``m_axi_model_ar*``
+     - out/in
+     - as ``egb_top``
+     - read address channel (``arvalid``, ``arready``, ``arid``, ``araddr``,
+       ``arlen``, ``arsize``, ``arburst``, ``arlock``, ``arcache``,
+       ``arprot``, ``arqos``)
+   * - ``m_axi_model_r*``
+     - in/out
+     - as ``egb_top``
+     - read data channel (``rvalid``, ``rready``, ``rid``, ``rdata``,
+       ``rresp``, ``rlast``)
+   * - ``fc_fetch_start``
+     - in
+     - logic
+     - start of a model frame (pulse)
+   * - ``fc_fetch_snap``
+     - in
+     - ``egb_snap_t``
+     - snapshot of that frame, valid with the start
+   * - ``fc_fetch_prev_cut``
+     - in
+     - logic
+     - the previous frame was cut, valid with the start
+   * - ``eng_fetch_cut``
+     - in
+     - logic
+     - the engine issued a cut marker (pulse)
+   * - ``fetch_eng_valid``, ``fetch_eng_ready``
+     - out, in
+     - logic
+     - record handshake
+   * - ``fetch_eng_rec``
+     - out
+     - ``egb_fetch_rec_t``
+     - record with its read error flag
+   * - ``wb_fetch_fence``
+     - in
+     - ``egb_fence_t``
+     - line fence
+   * - ``fetch_fc_idle``
+     - out
+     - logic
+     - no start held, no frame reading, no burst outstanding and no record
+       buffered
+
+``egb_writeback`` has the parameter ``WB_CREDITS`` (124). Its buffer holds
+128 records in 64 beats, and four record places are kept back for the half
+beats that end frames. The engine must be built with the same
+``WB_CREDITS``. Credits are returned one per clock as the beats leave the
+buffer toward W, and a cut marker's credit is returned at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 20 40
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``eng_wb_valid``
+     - in
+     - logic
+     - record or cut marker valid, no ready
+   * - ``eng_wb_rec``
+     - in
+     - ``egb_wb_rec_t``
+     - record or cut marker
+   * - ``wb_eng_credit``
+     - out
+     - logic
+     - one buffer place freed (pulse), ``WB_CREDITS`` after reset
+   * - ``eng_snap``
+     - in
+     - ``egb_snap_t [1:0]``
+     - engine snapshots by frame parity
+   * - ``m_axi_model_aw*``
+     - out/in
+     - as ``egb_top``
+     - write address channel
+   * - ``m_axi_model_w*``
+     - out/in
+     - as ``egb_top``
+     - write data channel (``wvalid``, ``wready``, ``wdata``, ``wstrb``,
+       ``wlast``)
+   * - ``m_axi_model_b*``
+     - in/out
+     - as ``egb_top``
+     - write response channel (``bvalid``, ``bready``, ``bid``, ``bresp``)
+   * - ``wb_fetch_fence``
+     - out
+     - ``egb_fence_t``
+     - line fence
+   * - ``wb_fc_line_valid``
+     - out
+     - logic
+     - line report valid (pulse)
+   * - ``wb_fc_line``
+     - out
+     - ``egb_line_done_t``
+     - line, frame ``seq`` and error flag
+   * - ``wb_fc_closed``
+     - out
+     - logic
+     - the fence frame closed (pulse)
+   * - ``wb_regs_write_error``
+     - out
+     - logic
+     - a B response returned SLVERR or DECERR (pulse)

@@ -1,0 +1,2 @@
+rtl/egb_fetch.sv
+rtl/egb_writeback.sv
