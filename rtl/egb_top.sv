@@ -93,6 +93,7 @@ module egb_top
 );
 
   localparam int unsigned OUT_CREDITS = 64;
+  localparam int unsigned WB_CREDITS = 124;
 
   logic rst_sync_n;
 
@@ -271,6 +272,7 @@ module egb_top
   );
 
   egb_engine #(
+      .WB_CREDITS (WB_CREDITS),
       .OUT_CREDITS(OUT_CREDITS)
   ) u_engine (
       .clk                (clk),
@@ -309,7 +311,9 @@ module egb_top
       .trk_regs_gain (trk_regs_gain)
   );
 
-  egb_writeback u_writeback (
+  egb_writeback #(
+      .WB_CREDITS(WB_CREDITS)
+  ) u_writeback (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .eng_wb_valid       (eng_wb_valid),
