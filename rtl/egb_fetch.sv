@@ -148,6 +148,7 @@ module egb_fetch
   logic           [       SIDE_W-1:0] side_wdata;
   logic           [       SIDE_W-1:0] side_rdata;
   logic                               ram_read;
+  logic                               r_open_q;
   logic                               ram_read_q;
 
   // delivery registers
@@ -381,9 +382,17 @@ module egb_fetch
       .count     (outstanding)
   );
 
-  // read data
+  // read data, refused while in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_open_q <= 1'b0;
+    end else begin
+      r_open_q <= 1'b1;
+    end
+  end
+
   assign ram_read = (stored_q != '0) && (hold_committed <= (HOLD_CNT_W + 1)'(HOLD_DEPTH - 2));
-  assign m_axi_model_rready = !ram_read;
+  assign m_axi_model_rready = r_open_q && !ram_read;
   assign r_fire = m_axi_model_rvalid && m_axi_model_rready;
   assign r_last_fire = r_fire && m_axi_model_rlast;
   assign r_dropping = (drop_bursts_q != '0);
