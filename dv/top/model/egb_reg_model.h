@@ -1,0 +1,288 @@
+#ifndef EGB_REG_MODEL_H
+#define EGB_REG_MODEL_H
+
+#include <cstdint>
+#include <map>
+
+#include "egb_model.h"
+
+namespace egb {
+
+// register offsets
+enum RegOffset : uint32_t {
+  kRegId = 0x000,
+  kRegVersion = 0x004,
+  kRegCtrl = 0x008,
+  kRegFrameCount = 0x00C,
+  kRegIrqStatus = 0x010,
+  kRegIrqEnable = 0x014,
+  kRegGain = 0x018,
+  kRegFrameSize = 0x040,
+  kRegMode = 0x044,
+  kRegLearn = 0x048,
+  kRegMatch = 0x04C,
+  kRegInitWeight = 0x050,
+  kRegInitVar = 0x054,
+  kRegVarLimit = 0x058,
+  kRegChromaThresh = 0x05C,
+  kRegShadow = 0x060,
+  kRegTrackDead = 0x064,
+  kRegTrackClamp = 0x068,
+  kRegTrackMajority = 0x06C,
+  kRegModelBaseLo = 0x080,
+  kRegModelBaseHi = 0x084,
+  kRegMaskBase0Lo = 0x088,
+  kRegMaskBase0Hi = 0x08C,
+  kRegMaskBase1Lo = 0x090,
+  kRegMaskBase1Hi = 0x094,
+  kRegMaskStride = 0x098,
+  kRegTileBase0Lo = 0x0A0,
+  kRegTileBase0Hi = 0x0A4,
+  kRegTileBase1Lo = 0x0A8,
+  kRegTileBase1Hi = 0x0AC,
+  kRegCounters = 0x0C0,
+  kRegZones = 0x100,
+  kRegZoneCount = 0x200,
+  kRegZoneFrame = 0x240
+};
+
+// event bits, as egb_events_t
+enum EventBit : int {
+  kEvFrameStart = 0,
+  kEvFrameDone = 1,
+  kEvOverflow = 2,
+  kEvShortLine = 3,
+  kEvLongLine = 4,
+  kEvExtraLine = 5,
+  kEvCutFrame = 6,
+  kEvReadError = 7,
+  kEvWriteError = 8,
+  kEvMaskError = 9,
+  kEvents = 10
+};
+
+inline uint32_t reg_zone_x(int zone) { return kRegZones + 0x10 * zone; }
+inline uint32_t reg_zone_y(int zone) { return kRegZones + 0x10 * zone + 4; }
+inline uint32_t reg_zone_ctrl(int zone) { return kRegZones + 0x10 * zone + 8; }
+inline uint32_t reg_counter(int event) {
+  return kRegCounters + 4 * (event - kEvOverflow);
+}
+
+struct Zone {
+  bool enable = false;
+  bool freeze = false;
+  uint32_t x0 = 0;
+  uint32_t y0 = 0;
+  uint32_t x1 = 0;
+  uint32_t y1 = 0;
+};
+
+// the whole active configuration of a frame
+struct FrameConfig {
+  Config engine;
+  bool bypass = false;
+  bool model_reset = false;
+  uint64_t model_base = 0;
+  Zone zone[kZones];
+  uint32_t zone_reset = 0;
+};
+
+// shadowed registers as software sees them, and the commit
+class RegModel {
+ public:
+  struct Field {
+    uint32_t rw = 0;     // writable bits
+    uint32_t ws = 0;     // self-clearing command bits
+    uint32_t reset = 0;
+    bool shadowed = false;
+  };
+
+  RegModel() { reset(); }
+
+  void reset() {
+    fields_.clear();
+    auto add = [this](uint32_t addr, uint32_t rw, uint32_t reset_value,
+                      uint32_t ws = 0) {
+      Field field;
+      field.rw = rw;
+      field.ws = ws;
+      field.reset = reset_value;
+      field.shadowed = true;
+      fields_[addr] = field;
+    };
+    add(kRegCtrl, 0x3, 0x0, 0x4);
+    add(kRegFrameSize, 0x0FFF0FFF, 0x08700F00);
+    add(kRegMode, 0x00000F0F, 0x0000080B);
+    add(kRegLearn, 0x003FFFFF, 0x00100800);
+    add(kRegMatch, 0xFFFF00FF, 0xB3330064);
+    add(kRegInitWeight, 0xFFFF, 0x0CCD);
+    add(kRegInitVar, 0x7FFF, 0x1C20);
+    add(kRegVarLimit, 0x7FFF7FFF, 0x7D000080);
+    add(kRegChromaThresh, 0x1FFFFF, 0x190);
+    add(kRegShadow, 0xFFFFFF, 0x10F380);
+    add(kRegTrackDead, 0xFFFF, 0x0148);
+    add(kRegTrackClamp, 0xFFFFFFFF, 0x80002000);
+    add(kRegTrackMajority, 0xFF, 0x80);
+    add(kRegModelBaseLo, 0xFFFFFFC0, 0);
+    add(kRegModelBaseHi, 0xFF, 0);
+    add(kRegMaskBase0Lo, 0xFFFFFFF0, 0);
+    add(kRegMaskBase0Hi, 0xFF, 0);
+    add(kRegMaskBase1Lo, 0xFFFFFFF0, 0);
+    add(kRegMaskBase1Hi, 0xFF, 0);
+    add(kRegMaskStride, 0xFFF0, 0x3C0);
+    add(kRegTileBase0Lo, 0xFFFFFFF0, 0);
+    add(kRegTileBase0Hi, 0xFF, 0);
+    add(kRegTileBase1Lo, 0xFFFFFFF0, 0);
+    add(kRegTileBase1Hi, 0xFF, 0);
+    for (int zone = 0; zone < kZones; zone++) {
+      add(reg_zone_x(zone), 0x0FFF0FFF, 0x0EFF0000);
+      add(reg_zone_y(zone), 0x0FFF0FFF, 0x086F0000);
+      add(reg_zone_ctrl(zone), 0x3, 0x0, 0x4);
+    }
+    fields_[kRegCtrl].shadowed = false;
+    shadow_.clear();
+    for (auto& item : fields_) shadow_[item.first] = item.second.reset;
+    active_ = shadow_;
+    irq_enable_ = 0;
+  }
+
+  bool mapped(uint32_t addr) const {
+    addr &= 0xFFC;
+    if (fields_.count(addr)) return true;
+    if (addr == kRegId || addr == kRegVersion || addr == kRegFrameCount ||
+        addr == kRegIrqStatus || addr == kRegIrqEnable || addr == kRegGain)
+      return true;
+    if (addr >= kRegCounters && addr <= kRegCounters + 0x1C) return true;
+    if (addr >= kRegZoneCount && addr <= kRegZoneFrame) return true;
+    return false;
+  }
+
+  // shadow side of a write; returns false for an unmapped address
+  bool write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    addr &= 0xFFC;
+    uint32_t byte_mask = 0;
+    for (int byte = 0; byte < 4; byte++) {
+      if ((strb >> byte) & 1) byte_mask |= 0xFFu << (8 * byte);
+    }
+    if (addr == kRegIrqEnable) {
+      irq_enable_ = ((irq_enable_ & ~byte_mask) | (data & byte_mask)) & 0x3FF;
+      return true;
+    }
+    auto found = fields_.find(addr);
+    if (found == fields_.end()) return mapped(addr);
+    const Field& field = found->second;
+    uint32_t& value = shadow_[addr];
+    uint32_t next = (value & ~(byte_mask & field.rw)) |
+                    (data & byte_mask & field.rw);
+    next |= data & byte_mask & field.ws;
+    if (addr == kRegFrameSize) {
+      uint32_t width = next & 0xFFF;
+      uint32_t height = (next >> 16) & 0xFFF;
+      width = width < 64 ? 64 : (width > 3840 ? 3840 : width);
+      width &= ~1u;
+      height = height < 32 ? 32 : (height > 2160 ? 2160 : height);
+      next = width | (height << 16);
+    }
+    value = next;
+    if (addr == kRegCtrl) active_[kRegCtrl] = (active_[kRegCtrl] & ~0x3u) | (value & 0x3);
+    return true;
+  }
+
+  // expected read value of a configuration register
+  bool readable(uint32_t addr) const { return fields_.count(addr & 0xFFC) != 0; }
+  uint32_t read(uint32_t addr) const {
+    addr &= 0xFFC;
+    if (addr == kRegIrqEnable) return irq_enable_;
+    auto found = shadow_.find(addr);
+    return found == shadow_.end() ? 0 : found->second;
+  }
+
+  bool hold() const { return shadow_.at(kRegCtrl) & 1; }
+
+  // the commit at a start of frame; returns whether it was held
+  bool commit() {
+    if (hold()) {
+      committed_ = active_;
+      committed_[kRegCtrl] &= ~0x4u;
+      for (int zone = 0; zone < kZones; zone++)
+        committed_[reg_zone_ctrl(zone)] &= ~0x4u;
+      active_ = committed_;
+      return true;
+    }
+    active_ = shadow_;
+    shadow_[kRegCtrl] &= ~0x4u;
+    for (int zone = 0; zone < kZones; zone++)
+      shadow_[reg_zone_ctrl(zone)] &= ~0x4u;
+    committed_ = active_;
+    // the command bits act on one frame only
+    active_[kRegCtrl] &= ~0x4u;
+    for (int zone = 0; zone < kZones; zone++)
+      active_[reg_zone_ctrl(zone)] &= ~0x4u;
+    return false;
+  }
+
+  // configuration taken by the last commit
+  FrameConfig committed() const { return decode(committed_); }
+  FrameConfig shadow_config() const { return decode(shadow_); }
+
+  static FrameConfig decode(const std::map<uint32_t, uint32_t>& regs) {
+    FrameConfig cfg;
+    Config& eng = cfg.engine;
+    uint32_t size = regs.at(kRegFrameSize);
+    eng.width = size & 0xFFF;
+    eng.height = (size >> 16) & 0xFFF;
+    uint32_t mode = regs.at(kRegMode);
+    eng.color = mode & 1;
+    eng.track_en = (mode >> 3) & 1;
+    uint32_t learn = regs.at(kRegLearn);
+    eng.alpha = learn & 0xFFFF;
+    eng.fast_count = (learn >> 16) & 0x3F;
+    uint32_t match = regs.at(kRegMatch);
+    eng.k2 = match & 0xFF;
+    eng.bg_thresh = match >> 16;
+    eng.init_weight = regs.at(kRegInitWeight) & 0xFFFF;
+    eng.init_var = regs.at(kRegInitVar) & 0x7FFF;
+    uint32_t limit = regs.at(kRegVarLimit);
+    eng.var_min = limit & 0x7FFF;
+    eng.var_max = (limit >> 16) & 0x7FFF;
+    eng.chroma_thresh = regs.at(kRegChromaThresh) & 0x1FFFFF;
+    eng.track_dead = regs.at(kRegTrackDead) & 0xFFFF;
+    uint32_t clamp = regs.at(kRegTrackClamp);
+    eng.track_clamp_lo = clamp & 0xFFFF;
+    eng.track_clamp_hi = clamp >> 16;
+    eng.track_majority = regs.at(kRegTrackMajority) & 0xFF;
+    uint32_t ctrl = regs.at(kRegCtrl);
+    cfg.bypass = (ctrl >> 1) & 1;
+    cfg.model_reset = (ctrl >> 2) & 1;
+    cfg.model_base = (static_cast<uint64_t>(regs.at(kRegModelBaseHi) & 0xFF)
+                      << 32) |
+                     (regs.at(kRegModelBaseLo) & 0xFFFFFFC0u);
+    for (int zone = 0; zone < kZones; zone++) {
+      uint32_t x = regs.at(reg_zone_x(zone));
+      uint32_t y = regs.at(reg_zone_y(zone));
+      uint32_t zone_ctrl = regs.at(reg_zone_ctrl(zone));
+      cfg.zone[zone].x0 = x & 0xFFF;
+      cfg.zone[zone].x1 = (x >> 16) & 0xFFF;
+      cfg.zone[zone].y0 = y & 0xFFF;
+      cfg.zone[zone].y1 = (y >> 16) & 0xFFF;
+      cfg.zone[zone].enable = zone_ctrl & 1;
+      cfg.zone[zone].freeze = (zone_ctrl >> 1) & 1;
+      if ((zone_ctrl >> 2) & 1) cfg.zone_reset |= 1u << zone;
+    }
+    return cfg;
+  }
+
+  const std::map<uint32_t, Field>& fields() const { return fields_; }
+  uint32_t irq_enable() const { return irq_enable_; }
+
+ private:
+  std::map<uint32_t, Field> fields_;
+  std::map<uint32_t, uint32_t> shadow_;
+  std::map<uint32_t, uint32_t> active_;
+  std::map<uint32_t, uint32_t> committed_;
+  uint32_t irq_enable_ = 0;
+};
+
+}  // namespace egb
+
+#endif

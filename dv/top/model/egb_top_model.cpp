@@ -1,0 +1,465 @@
+#include "egb_top_model.h"
+
+#include <cstdio>
+#include <sstream>
+
+namespace egb {
+
+Bits256 words_to_bits(const uint32_t* words) {
+  Bits256 bits{};
+  for (int index = 0; index < 4; index++) {
+    bits[index] = static_cast<uint64_t>(words[2 * index]) |
+                  (static_cast<uint64_t>(words[2 * index + 1]) << 32);
+  }
+  return bits;
+}
+
+std::string bits_hex(const Bits256& bits) {
+  char text[80];
+  std::snprintf(text, sizeof text, "%016llx_%016llx_%016llx_%016llx",
+                static_cast<unsigned long long>(bits[3]),
+                static_cast<unsigned long long>(bits[2]),
+                static_cast<unsigned long long>(bits[1]),
+                static_cast<unsigned long long>(bits[0]));
+  return text;
+}
+
+TopModel::TopModel() {
+  garbage = [](uint64_t) { return Bits256{}; };
+  reset();
+}
+
+void TopModel::reset() {
+  beats_.clear();
+  commits_.clear();
+  frames_.clear();
+  pending_.clear();
+  in_flight_.clear();
+  out.clear();
+  for (uint64_t& count : events) count = 0;
+  phase_ = Phase::kIdle;
+  open_ = false;
+  extra_seen_ = false;
+  x_ = 0;
+  y_ = 0;
+  seq_ = 0;
+  epoch_first_ = next_frame_;
+  first_model_ = true;
+  last_bypass_ = false;
+  zone_carry_ = 0;
+  map_.assign(kMapLines, 1);
+  last_invalidate_ = next_frame_;
+  tracker_.reset();
+}
+
+void TopModel::error(const std::string& text) {
+  if (errors.size() < 200) errors.push_back(text);
+}
+
+void TopModel::push_beat(const InBeat& beat) { beats_.push_back(beat); }
+
+void TopModel::push_commit(const FrameConfig& cfg, bool held) {
+  commits_.emplace_back(cfg, held);
+}
+
+void TopModel::on_read(uint64_t addr, uint32_t resp) {
+  Pending item;
+  item.kind = Pending::kRead;
+  item.addr = addr;
+  item.resp = resp;
+  pending_.push_back(item);
+}
+
+void TopModel::on_write(uint64_t addr, const Bits256& data) {
+  Pending item;
+  item.kind = Pending::kWrite;
+  item.addr = addr;
+  item.data = data;
+  pending_.push_back(item);
+}
+
+void TopModel::on_write_resp(const std::vector<uint64_t>& addrs,
+                             uint32_t resp) {
+  Pending item;
+  item.kind = Pending::kResp;
+  item.addrs = addrs;
+  item.resp = resp;
+  pending_.push_back(item);
+}
+
+void TopModel::advance() {
+  bool progress = true;
+  while (progress) {
+    progress = false;
+    while (step_controller()) progress = true;
+    while (step_memory()) progress = true;
+    Frame* frame = engine_frame();
+    uint64_t total = 0;
+    if (frame && frame->engine_started && pairs_known(*frame, total) &&
+        frame->pairs_done == total) {
+      engine_end(*frame);
+      progress = true;
+    }
+  }
+  // retire frames that have nothing left to answer
+  while (!frames_.empty()) {
+    Frame& front = frames_.front();
+    if (!front.ended || (!front.bypass && !front.engine_done)) break;
+    bool waiting = false;
+    for (const auto& item : in_flight_) {
+      if (item.second.frame == &front) waiting = true;
+    }
+    if (waiting) break;
+    frames_.pop_front();
+  }
+}
+
+bool TopModel::writes_pending() const {
+  if (!pending_.empty() || !in_flight_.empty()) return true;
+  for (const Frame& frame : frames_) {
+    if (!frame.bypass && !frame.engine_done) return true;
+  }
+  return false;
+}
+
+// frame controller
+
+bool TopModel::step_controller() {
+  if (beats_.empty()) return false;
+  InBeat beat = beats_.front();
+  if (beat.user) {
+    if (commits_.empty()) return false;
+    beats_.pop_front();
+    if (open_) {
+      events[kEvCutFrame]++;
+      end_frame(true);
+    }
+    auto commit = commits_.front();
+    commits_.pop_front();
+    start_frame(commit.first, commit.second);
+    phase_ = Phase::kLine;
+    x_ = 0;
+    y_ = 0;
+  } else {
+    beats_.pop_front();
+    switch (phase_) {
+      case Phase::kIdle:
+        return true;
+      case Phase::kDone:
+        if (!extra_seen_) {
+          extra_seen_ = true;
+          events[kEvExtraLine]++;
+        }
+        return true;
+      case Phase::kDoneDropLong:
+        if (beat.last) phase_ = Phase::kDone;
+        return true;
+      case Phase::kDropLong:
+        if (beat.last) phase_ = Phase::kLine;
+        return true;
+      case Phase::kLine:
+        break;
+    }
+  }
+
+  const Frame& frame = frames_.back();
+  uint32_t width = frame.cfg.engine.width;
+  uint32_t height = frame.cfg.engine.height;
+  produce(beat.data & 0x3FF, (beat.data >> 10) & 0x3FF, false);
+  bool end_of_line = x_ == width - 1;
+  if (!end_of_line && beat.last) {
+    events[kEvShortLine]++;
+    while (x_ < width - 1) {
+      x_++;
+      produce(kVoidLuma, kVoidChroma, true);
+    }
+    end_of_line = true;
+  } else if (end_of_line && !beat.last) {
+    events[kEvLongLine]++;
+  }
+  if (!end_of_line) {
+    x_++;
+    return true;
+  }
+  bool long_line = !beat.last;
+  bool last_line = y_ == height - 1;
+  x_ = 0;
+  y_++;
+  if (last_line) {
+    end_frame(false);
+    phase_ = long_line ? Phase::kDoneDropLong : Phase::kDone;
+  } else {
+    phase_ = long_line ? Phase::kDropLong : Phase::kLine;
+  }
+  return true;
+}
+
+void TopModel::start_frame(const FrameConfig& cfg, bool held) {
+  (void)held;
+  events[kEvFrameStart]++;
+  Frame frame;
+  frame.number = next_frame_++;
+  frame.cfg = cfg;
+  frame.seq = seq_;
+  frame.cfg.engine.seq = seq_;
+  seq_ = (seq_ + 1) & 0xFF;
+  frame.bypass = cfg.bypass;
+  if (!frame.bypass) {
+    const Config& now = cfg.engine;
+    const Config& before = last_model_cfg_.engine;
+    bool geometry = now.width != before.width ||
+                    now.height != before.height ||
+                    cfg.model_base != last_model_cfg_.model_base;
+    frame.geom_change = first_model_ || last_bypass_ || geometry;
+    frame.invalidate = frame.geom_change || cfg.model_reset ||
+                       now.color != before.color;
+    frame.zone_pending = zone_carry_ | cfg.zone_reset;
+    first_model_ = false;
+    last_model_cfg_ = cfg;
+  } else {
+    zone_carry_ |= cfg.zone_reset;
+  }
+  last_bypass_ = frame.bypass;
+  frame.line_acks.assign(cfg.engine.height, 0);
+  frame.line_error.assign(cfg.engine.height, 0);
+  frames_.push_back(frame);
+  open_ = true;
+  extra_seen_ = false;
+}
+
+void TopModel::produce(uint32_t luma, uint32_t chroma, bool pad) {
+  Frame& frame = frames_.back();
+  uint32_t width = frame.cfg.engine.width;
+  uint32_t height = frame.cfg.engine.height;
+  Pixel pixel;
+  pixel.x = x_;
+  pixel.y = y_;
+  pixel.luma = luma;
+  pixel.chroma = chroma;
+  pixel.pad = pad;
+  frame.pixels.push_back(pixel);
+
+  OutBeat beat;
+  beat.data = (luma & 0x3FF) | ((chroma & 0x3FF) << 10);
+  beat.user = x_ == 0 && y_ == 0;
+  beat.last = x_ == width - 1;
+  beat.frame = frame.number;
+  beat.x = x_;
+  beat.y = y_;
+  out.push_back(beat);
+
+  if (x_ == width - 1 && !frame.bypass) {
+    for (int zone = 0; zone < kZones; zone++) {
+      const Zone& rect = frame.cfg.zone[zone];
+      uint32_t last = rect.y1 < height - 1 ? rect.y1 : height - 1;
+      if (rect.enable && y_ == last) frame.zone_passed |= 1u << zone;
+    }
+  }
+}
+
+void TopModel::end_frame(bool cut) {
+  Frame& frame = frames_.back();
+  uint32_t width = frame.cfg.engine.width;
+  frame.ended = true;
+  frame.cut = cut;
+  open_ = false;
+  frames_ended_++;
+  if (cut) {
+    const Pixel& last = frame.pixels.back();
+    frame.cut_line = last.x == width - 1 ? last.y + 1 : last.y;
+    for (uint32_t x = last.x + 1; x < width; x++) {
+      OutBeat beat;
+      beat.data = kVoidLuma | (kVoidChroma << 10);
+      beat.last = x == width - 1;
+      beat.frame = frame.number;
+      beat.x = x;
+      beat.y = last.y;
+      out.push_back(beat);
+    }
+  }
+  if (!frame.bypass) zone_carry_ = frame.zone_pending & ~frame.zone_passed;
+}
+
+// engine, writeback and memory
+
+TopModel::Frame* TopModel::engine_frame() {
+  for (Frame& frame : frames_) {
+    if (!frame.bypass && !frame.engine_done) return &frame;
+  }
+  return nullptr;
+}
+
+bool TopModel::pairs_known(Frame& frame, uint64_t& total) {
+  if (!frame.ended) return false;
+  total = (frame.pixels.size() + 1) / 2;
+  return true;
+}
+
+Bits256 TopModel::fetch(uint64_t addr) const {
+  auto found = image_.find(addr);
+  if (found != image_.end()) return found->second;
+  return garbage(addr);
+}
+
+Bits256 TopModel::image(uint64_t addr) const { return fetch(addr); }
+
+void TopModel::engine_begin(Frame& frame) {
+  frame.engine_started = true;
+  if (frame.invalidate) {
+    map_.assign(kMapLines, 1);
+    last_invalidate_ = frame.number;
+  }
+  tracker_.begin_frame(frame.cfg.engine);
+}
+
+PixelIn TopModel::pixel_in(const Frame& frame, const Pixel& pixel) const {
+  const Config& cfg = frame.cfg.engine;
+  PixelIn in;
+  in.luma = pixel.luma;
+  in.chroma = pixel.chroma;
+  in.pad = pixel.pad;
+  in.x = pixel.x;
+  in.line = pixel.y;
+  in.sof = pixel.x == 0 && pixel.y == 0;
+  in.eol = pixel.x == cfg.width - 1;
+  in.eof = in.eol && pixel.y == cfg.height - 1;
+  in.parity = frame.seq & 1;
+  uint32_t hit = 0;
+  bool freeze = false;
+  for (int zone = 0; zone < kZones; zone++) {
+    const Zone& rect = frame.cfg.zone[zone];
+    if (rect.enable && rect.x0 <= pixel.x && pixel.x <= rect.x1 &&
+        rect.y0 <= pixel.y && pixel.y <= rect.y1) {
+      hit |= 1u << zone;
+      if (rect.freeze) freeze = true;
+    }
+  }
+  in.zone_hit = hit;
+  in.freeze = freeze;
+  in.init = map_[pixel.y] || (hit & frame.zone_pending) != 0;
+  return in;
+}
+
+PairOut TopModel::engine_pair(Frame& frame, uint64_t pair) {
+  const Config& cfg = frame.cfg.engine;
+  uint64_t addr = frame.cfg.model_base + 32 * pair;
+  Record fetched = unpack(fetch(addr));
+  auto resp = read_resp_.find(addr);
+  bool err = resp != read_resp_.end() && resp->second != kRespOkay;
+  const Pixel& even = frame.pixels[2 * pair];
+  uint32_t gain = gain_for_line(frame_gain_, even.y);
+  PairOut result;
+  if (2 * pair + 1 < frame.pixels.size()) {
+    PixelIn pixels[2] = {pixel_in(frame, even),
+                         pixel_in(frame, frame.pixels[2 * pair + 1])};
+    result = process_pair(cfg, pixels, fetched, err, gain);
+    tracker_.feed(result.trk[0]);
+    tracker_.feed(result.trk[1]);
+    if (on_pair) on_pair(frame.number, cfg, pixels, 2, pair, result, gain);
+  } else {
+    PixelIn pixel = pixel_in(frame, even);
+    result = process_half_pair(cfg, pixel, fetched, err, gain);
+    tracker_.feed(result.trk[0]);
+    if (on_pair) on_pair(frame.number, cfg, &pixel, 1, pair, result, gain);
+  }
+  if (result.read_error) events[kEvReadError]++;
+  return result;
+}
+
+void TopModel::engine_end(Frame& frame) {
+  if (frame.cut) {
+    PixelIn marker;
+    marker.parity = frame.seq & 1;
+    marker.line = frame.cut_line;
+    tracker_.feed(cut_sample(marker));
+  }
+  frame.engine_done = true;
+  gain_after[frame.number] = tracker_.gain();
+  model_frames_done_++;
+}
+
+bool TopModel::write_record(uint64_t addr, const Bits256& data) {
+  Frame* frame = engine_frame();
+  if (!frame) return false;
+  uint64_t total = 0;
+  bool known = pairs_known(*frame, total);
+  uint64_t pair = frame->pairs_done;
+  if (known && pair >= total) return false;
+  if (!known && 2 * pair + 1 >= frame->pixels.size()) return false;
+  if (!frame->engine_started) {
+    frame_gain_ = tracker_.gain();
+    engine_begin(*frame);
+  }
+
+  PairOut result = engine_pair(*frame, pair);
+  Bits256 expected = pack(result.rec);
+  uint64_t expected_addr = frame->cfg.model_base + 32 * pair;
+  uint32_t line = frame->pixels[2 * pair].y;
+  frame->pairs_done++;
+  checked_records++;
+  if (addr != expected_addr || data != expected) {
+    std::ostringstream text;
+    text << "frame " << frame->number << " pair " << pair << " (line " << line
+         << " x " << frame->pixels[2 * pair].x << "): write of 0x" << std::hex
+         << addr << " expected 0x" << expected_addr << std::dec
+         << "\n  seen     " << bits_hex(data) << "\n  expected "
+         << bits_hex(expected);
+    error(text.str());
+  }
+  Written written;
+  written.frame = frame;
+  written.line = line;
+  written.data = expected;
+  in_flight_[addr] = written;
+  return true;
+}
+
+void TopModel::response(const std::vector<uint64_t>& addrs, uint32_t resp) {
+  if (resp != kRespOkay) events[kEvWriteError]++;
+  for (uint64_t addr : addrs) {
+    auto found = in_flight_.find(addr);
+    if (found == in_flight_.end()) {
+      std::ostringstream text;
+      text << "write response for 0x" << std::hex << addr
+           << " that the model did not expect";
+      error(text.str());
+      continue;
+    }
+    Written written = found->second;
+    in_flight_.erase(found);
+    Frame& frame = *written.frame;
+    if (resp == kRespOkay) {
+      image_[addr] = written.data;
+    } else {
+      frame.line_error[written.line] = 1;
+    }
+    frame.line_acks[written.line]++;
+    if (frame.line_acks[written.line] == frame.cfg.engine.width / 2) {
+      if (frame.line_error[written.line]) {
+        map_[written.line] = 1;
+      } else if (frame.number >= last_invalidate_) {
+        map_[written.line] = 0;
+      }
+    }
+  }
+}
+
+bool TopModel::step_memory() {
+  if (pending_.empty()) return false;
+  Pending& item = pending_.front();
+  switch (item.kind) {
+    case Pending::kRead:
+      read_resp_[item.addr] = item.resp;
+      break;
+    case Pending::kWrite:
+      if (!write_record(item.addr, item.data)) return false;
+      break;
+    case Pending::kResp:
+      response(item.addrs, item.resp);
+      break;
+  }
+  pending_.pop_front();
+  return true;
+}
+
+}  // namespace egb

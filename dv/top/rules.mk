@@ -1,0 +1,82 @@
+TOP_BUILD := $(BUILD)/top
+TOP_SCENES := $(TOP_BUILD)/scenes
+TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
+  dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
+  dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
+TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
+TOP_RTL := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f)
+TOP_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model \
+  -I$(CURDIR)/dv/top -I$(CURDIR)/dv/top/model
+# random start state: every flop and memory starts from a seeded draw
+TOP_VFLAGS := --cc --exe --build -j 4 --assert --x-assign unique \
+  --x-initial unique -Wno-fatal --top-module egb_top -o Vegb_top \
+  -f rtl/egb.f -f rtl/egb_chk.f
+TOP_CASES := $(sort $(wildcard dv/tests/cases/top_*.case))
+STRESS_CASES := $(sort $(wildcard dv/tests/cases/stress_*.case))
+ACCURACY_CASES := $(sort $(wildcard dv/tests/cases/accuracy_*.case))
+TOP_RUN := python3 dv/top/run_cases.py --scenes $(TOP_SCENES) \
+  --known dv/top/KNOWN_FAILING
+
+$(TOP_BUILD)/sim/Vegb_top: $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)/sim
+	$(SIM_VERILATE) $(TOP_VFLAGS) --Mdir $(TOP_BUILD)/sim \
+	  -CFLAGS "$(TOP_CFLAGS)" $(abspath $(TOP_SOURCES))
+
+# the stress figures at ten reads in flight
+$(TOP_BUILD)/sim10/Vegb_top: $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS) \
+    | $(TOP_BUILD)/sim/Vegb_top
+	mkdir -p $(TOP_BUILD)/sim10
+	$(SIM_VERILATE) $(TOP_VFLAGS) -GFETCH_OUTSTANDING=10 \
+	  --Mdir $(TOP_BUILD)/sim10 -CFLAGS "$(TOP_CFLAGS)" $(abspath $(TOP_SOURCES))
+
+# plain Verilator with line and branch coverage
+$(TOP_BUILD)/cov/Vegb_top: $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)/cov
+	verilator $(TOP_VFLAGS) --coverage-line \
+	  --Mdir $(TOP_BUILD)/cov -CFLAGS "$(TOP_CFLAGS)" $(abspath $(TOP_SOURCES))
+
+# scenes; numpy missing makes these fail
+define TOP_SCENE
+$(TOP_SCENES)/$(1).raw: dv/scenes/$(2).py dv/scenes/scene_common.py
+	mkdir -p $(TOP_SCENES)
+	python3 dv/scenes/$(2).py --out $$@ $(3)
+TOP_SCENE_FILES += $(TOP_SCENES)/$(1).raw
+endef
+TOP_SCENE_FILES :=
+$(eval $(call TOP_SCENE,static_64x32,static,--width 64 --height 32 --frames 8 --seed 1))
+$(eval $(call TOP_SCENE,walkers_64x32,walkers,--width 64 --height 32 --frames 16 --seed 2))
+$(eval $(call TOP_SCENE,walkers_128x32,walkers,--width 128 --height 32 --frames 16 --seed 3))
+$(eval $(call TOP_SCENE,shadows_64x32,shadows,--width 64 --height 32 --frames 16 --seed 4))
+$(eval $(call TOP_SCENE,light_up_64x32,lighting,--width 64 --height 32 --frames 10 --seed 5 --step 6:1.3))
+$(eval $(call TOP_SCENE,light_down_64x32,lighting,--width 64 --height 32 --frames 10 --seed 6 --step 6:0.7))
+$(eval $(call TOP_SCENE,dark_walker_128x32,dark_walker,--width 128 --height 32 --frames 14 --seed 7))
+$(eval $(call TOP_SCENE,strip_3840x32,walkers,--width 3840 --height 32 --frames 2 --seed 8))
+$(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 300 --noise 6 --seed 9))
+
+.PHONY: test-top test-stress accuracy top-scenes top-coverage
+top-scenes: $(TOP_SCENE_FILES)
+
+test-top: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
+	  $(TOP_CASES)
+
+# both builds run even when the first fails, so every figure is printed
+test-stress: $(TOP_BUILD)/sim/Vegb_top $(TOP_BUILD)/sim10/Vegb_top $(TOP_SCENE_FILES)
+	status=0; \
+	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
+	  $(filter-out %_fo10.case,$(STRESS_CASES)) || status=1; \
+	$(TOP_RUN) --harness $(TOP_BUILD)/sim10/Vegb_top --logs $(TOP_BUILD)/logs \
+	  $(filter %_fo10.case,$(STRESS_CASES)) || status=1; \
+	exit $$status
+
+accuracy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
+	  $(ACCURACY_CASES)
+
+top-coverage: $(TOP_BUILD)/cov/Vegb_top $(TOP_SCENE_FILES)
+	$(TOP_RUN) --coverage --harness $(TOP_BUILD)/cov/Vegb_top \
+	  --logs $(TOP_BUILD)/cov/logs $(TOP_CASES)
+	verilator_coverage --write-info $(TOP_BUILD)/cov/top.info \
+	  $(TOP_BUILD)/cov/logs/*.dat
+
+TEST_TARGETS += test-top

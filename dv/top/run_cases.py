@@ -1,0 +1,76 @@
+#!/usr/bin/env python3
+"""Runs top-level cases through the harness and sums up the results."""
+
+import argparse
+import os
+import subprocess
+import sys
+
+
+def known_failing(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as file:
+        for line in file:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: {name} has no reason")
+            known[name] = reason.strip()
+    return known
+
+
+def main():
+    args = argparse.ArgumentParser(description=__doc__)
+    args.add_argument("--harness", required=True)
+    args.add_argument("--scenes", required=True)
+    args.add_argument("--logs", required=True)
+    args.add_argument("--known", default="")
+    args.add_argument("--timeout", type=int, default=600)
+    args.add_argument("--coverage", action="store_true",
+                      help="write coverage data beside each log")
+    args.add_argument("cases", nargs="+")
+    opts = args.parse_args()
+    known = known_failing(opts.known) if opts.known else {}
+    os.makedirs(opts.logs, exist_ok=True)
+    passed, failed, expected = [], [], []
+    for case in opts.cases:
+        name = os.path.splitext(os.path.basename(case))[0]
+        log = os.path.join(opts.logs, name + ".log")
+        command = [opts.harness, "--case", case, "--scenes", opts.scenes]
+        if opts.coverage:
+            command += ["--coverage", os.path.join(opts.logs, name + ".dat")]
+        try:
+            with open(log, "w") as out:
+                result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=opts.timeout)
+            status = result.returncode
+        except subprocess.TimeoutExpired:
+            status = -1
+        with open(log) as file:
+            text = file.read()
+        ok = status == 0 and text.rstrip().endswith("PASS")
+        if ok:
+            passed.append(name)
+            note = " (listed as failing, now passes)" if name in known else ""
+            print(f"PASS {name}{note}")
+        elif name in known:
+            expected.append(name)
+            print(f"KNOWN {name}: {known[name]}")
+        else:
+            failed.append(name)
+            print(f"FAIL {name} (see {log})")
+        for line in text.splitlines():
+            if line.startswith("  ") or line.startswith("ERROR"):
+                print("    " + line.strip())
+    if expected:
+        print(f"{len(expected)} known failing, excluded: {' '.join(expected)}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

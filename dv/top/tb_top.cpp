@@ -1,0 +1,1149 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vegb_top.h"
+#include "apb_driver.h"
+#include "axi_mem.h"
+#include "case_file.h"
+#include "egb_double_model.h"
+#include "egb_model.h"
+#include "egb_reg_model.h"
+#include "egb_top_model.h"
+#include "scene_file.h"
+#include "stream_sink.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+#include "video_source.h"
+
+namespace egb {
+namespace {
+
+constexpr uint32_t kIdValue = 0x45474253;
+constexpr uint32_t kRecordBytes = 32;
+
+uint64_t mix64(uint64_t value) {
+  value ^= value >> 33;
+  value *= 0xff51afd7ed558ccdULL;
+  value ^= value >> 33;
+  value *= 0xc4ceb9fe1a85ec53ULL;
+  value ^= value >> 33;
+  return value;
+}
+
+// memory that was never written holds a repeatable pattern
+uint8_t garbage_byte(uint64_t addr) {
+  return static_cast<uint8_t>(mix64(addr >> 3) >> (8 * (addr & 7)));
+}
+
+Bits256 garbage_record(uint64_t addr) {
+  uint32_t words[8];
+  for (int word = 0; word < 8; word++) {
+    uint32_t value = 0;
+    for (int byte = 0; byte < 4; byte++) {
+      value |= static_cast<uint32_t>(garbage_byte(addr + 4 * word + byte))
+               << (8 * byte);
+    }
+    words[word] = value;
+  }
+  uint32_t full[16] = {};
+  std::copy(words, words + 8, full);
+  return words_to_bits(full);
+}
+
+struct ScheduledFault {
+  uint32_t frame;
+  VideoFault fault;
+};
+
+class Bench {
+ public:
+  Bench(const CaseFile& test, const std::string& scenes, uint32_t seed,
+        int argc, char** argv)
+      : test_(test), seed_(seed), rng_(seed) {
+    context_.reset(new VerilatedContext);
+    context_->commandArgs(argc, argv);
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed));
+    top_.reset(new Vegb_top(context_.get()));
+
+    axi_mem::Config mem;
+    mem.data_bytes = 64;
+    mem.seed = seed * 7 + 1;
+    auto settings = CaseFile::pairs(test.get("mem"));
+    range(settings, "rd_lat", mem.rd_latency_min, mem.rd_latency_max, 8, 40);
+    range(settings, "wr_lat", mem.wr_latency_min, mem.wr_latency_max, 8, 40);
+    double stall = settings.count("stall") ? std::stod(settings["stall"]) : 0.0;
+    mem.stall_ar = mem.stall_aw = mem.stall_w = stall;
+    mem.stall_r = mem.stall_b = stall;
+    if (settings.count("accept")) {
+      mem.rd_accept_max = std::stoul(settings["accept"]);
+      mem.wr_accept_max = std::stoul(settings["accept"]);
+    }
+    for (const std::string& burst : list(settings, "rd_err")) {
+      axi_mem::ErrorRule rule;
+      rule.burst_number = std::stoll(burst);
+      rule.resp = axi_mem::RESP_SLVERR;
+      mem.rules.push_back(rule);
+    }
+    for (const std::string& burst : list(settings, "wr_err")) {
+      axi_mem::ErrorRule rule;
+      rule.write = true;
+      rule.burst_number = std::stoll(burst);
+      rule.resp = axi_mem::RESP_SLVERR;
+      mem.rules.push_back(rule);
+    }
+    if (settings.count("rd_decerr")) {
+      for (const std::string& burst : list(settings, "rd_decerr")) {
+        axi_mem::ErrorRule rule;
+        rule.burst_number = std::stoll(burst);
+        rule.resp = axi_mem::RESP_DECERR;
+        mem.rules.push_back(rule);
+      }
+    }
+    mem_.reset(new axi_mem::AxiMem(mem));
+    mem_->uninit = garbage_byte;
+    model_.garbage = garbage_record;
+    hook_memory();
+
+    ApbDriver::Port apb;
+    apb.psel = &top_->apb_psel;
+    apb.penable = &top_->apb_penable;
+    apb.pwrite = &top_->apb_pwrite;
+    apb.paddr = &top_->apb_paddr;
+    apb.pwdata = &top_->apb_pwdata;
+    apb.pstrb = &top_->apb_pstrb;
+    apb.pprot = &top_->apb_pprot;
+    apb.prdata = &top_->apb_prdata;
+    apb.pready = &top_->apb_pready;
+    apb.pslverr = &top_->apb_pslverr;
+    apb_.reset(new ApbDriver(apb));
+    apb_->on_done = [this](const ApbDriver::Transfer& transfer) {
+      apb_done(transfer);
+    };
+
+    VideoSource::Port video;
+    video.tvalid = &top_->s_axis_video_tvalid;
+    video.tready = &top_->s_axis_video_tready;
+    video.tdata = &top_->s_axis_video_tdata;
+    video.tuser = &top_->s_axis_video_tuser;
+    video.tlast = &top_->s_axis_video_tlast;
+    video_.reset(new VideoSource(video));
+
+    StreamSink::Port sink;
+    sink.tvalid = &top_->m_axis_video_tvalid;
+    sink.tready = &top_->m_axis_video_tready;
+    sink.tdata = &top_->m_axis_video_tdata;
+    sink.tuser = &top_->m_axis_video_tuser;
+    sink.tlast = &top_->m_axis_video_tlast;
+    sink_.reset(new StreamSink(sink, seed * 13 + 5));
+    sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
+    sink_->on_beat = [this](const StreamBeat& beat) { observed_.push_back(beat); };
+
+    std::string scene = test.get("scene");
+    if (scene.empty()) {
+      fail("case names no scene");
+    } else {
+      std::string message;
+      if (!load_scene(scenes + "/" + scene + ".raw", scene_, message)) fail(message);
+    }
+    max_cycles_ = static_cast<uint64_t>(test.number("max_cycles", 3000000));
+    compare_ = test.number("compare", 1) != 0;
+    timing_.hblank = static_cast<uint32_t>(test.number("hblank", 16));
+    timing_.vblank_lines = static_cast<uint32_t>(test.number("vblank", 4));
+    timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
+    for (const std::string& text : test.all("fault")) parse_fault(text);
+
+    if (test.has("accuracy")) hook_accuracy();
+
+    // start from a falling rst_n so that the asynchronous reset is seen
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->m_axis_video_tready = 1;
+    drive_memory();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+  }
+
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    if (!coverage_path_.empty()) context_->coveragep()->write(coverage_path_.c_str());
+#endif
+  }
+
+  std::string coverage_path_;
+
+  int run();
+
+ private:
+  // clocking
+
+  void drive_memory() {
+    const axi_mem::AxiSub& out = mem_->out();
+    top_->m_axi_model_awready = out.awready;
+    top_->m_axi_model_wready = out.wready;
+    top_->m_axi_model_bvalid = out.bvalid;
+    top_->m_axi_model_bid = out.bid;
+    top_->m_axi_model_bresp = out.bresp;
+    top_->m_axi_model_arready = out.arready;
+    top_->m_axi_model_rvalid = out.rvalid;
+    top_->m_axi_model_rid = out.rid;
+    top_->m_axi_model_rresp = out.rresp;
+    top_->m_axi_model_rlast = out.rlast;
+    axi_mem::wide_set(top_->m_axi_model_rdata, out.rdata, 16);
+    top_->m_axi_mask_awready = 1;
+    top_->m_axi_mask_wready = 1;
+    top_->m_axi_mask_bvalid = 0;
+    top_->m_axi_mask_bid = 0;
+    top_->m_axi_mask_bresp = 0;
+  }
+
+  axi_mem::AxiMgr sample_memory() {
+    axi_mem::AxiMgr in;
+    in.awvalid = top_->m_axi_model_awvalid;
+    in.awid = top_->m_axi_model_awid;
+    in.awaddr = top_->m_axi_model_awaddr;
+    in.awlen = top_->m_axi_model_awlen;
+    in.awsize = top_->m_axi_model_awsize;
+    in.awburst = top_->m_axi_model_awburst;
+    in.wvalid = top_->m_axi_model_wvalid;
+    axi_mem::wide_get(top_->m_axi_model_wdata, in.wdata, 16);
+    in.wstrb = top_->m_axi_model_wstrb;
+    in.wlast = top_->m_axi_model_wlast;
+    in.bready = top_->m_axi_model_bready;
+    in.arvalid = top_->m_axi_model_arvalid;
+    in.arid = top_->m_axi_model_arid;
+    in.araddr = top_->m_axi_model_araddr;
+    in.arlen = top_->m_axi_model_arlen;
+    in.arsize = top_->m_axi_model_arsize;
+    in.arburst = top_->m_axi_model_arburst;
+    in.rready = top_->m_axi_model_rready;
+    return in;
+  }
+
+  void tick() {
+    drive_memory();
+    top_->clk = 0;
+    top_->eval();
+
+    check_ports();
+    apb_->before_edge();
+    size_t accepted = video_->accepted.size();
+    video_->before_edge();
+    if (video_->accepted.size() != accepted) beat_accepted(video_->accepted.back());
+    if (!in_reset_) sink_->before_edge();
+    if (!in_reset_) {
+      axi_mem::AxiMgr in = sample_memory();
+      if (in.arvalid && mem_->out().arready) ar_check(in);
+      if (in.awvalid && mem_->out().awready) aw_check(in);
+      mem_->tick(in);
+    }
+
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    cycle_++;
+
+    apb_->after_edge();
+    video_->after_edge();
+    sink_->after_edge();
+    if (!in_reset_) service_irq();
+    model_.advance();
+    compare_output();
+    if (cycle_ >= max_cycles_ && !timed_out_) {
+      timed_out_ = true;
+      fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
+    }
+  }
+
+  template <class Predicate>
+  bool wait_for(Predicate done, uint64_t limit, const char* what) {
+    uint64_t start = cycle_;
+    while (!done()) {
+      if (timed_out_) return false;
+      if (cycle_ - start > limit) {
+        fail(std::string("timeout waiting for ") + what);
+        return false;
+      }
+      tick();
+    }
+    return true;
+  }
+
+  // port rules checked every cycle
+
+  void check_ports() {
+    // before the first edge an asynchronous reset from a random start state is
+    // only seen by the simulator at the first edge, so that cycle is skipped
+    if (in_reset_ && cycle_ > 0) {
+      if (top_->s_axis_video_tready || top_->apb_pready ||
+          top_->m_axis_video_tvalid || top_->m_axi_model_arvalid ||
+          top_->m_axi_model_awvalid || top_->m_axi_model_wvalid ||
+          top_->m_axi_model_rready || top_->m_axi_model_bready ||
+          top_->m_axi_mask_awvalid || top_->m_axi_mask_wvalid ||
+          !top_->m_axi_mask_bready) {
+        if (reset_errors_++ == 0) {
+          char text[160];
+          std::snprintf(text, sizeof text,
+                        "a port is active in reset: tready %d pready %d tvalid %d ar %d aw %d w %d"
+                        " rready %d bready %d mask %d %d %d",
+                        top_->s_axis_video_tready, top_->apb_pready, top_->m_axis_video_tvalid,
+                        top_->m_axi_model_arvalid, top_->m_axi_model_awvalid,
+                        top_->m_axi_model_wvalid, top_->m_axi_model_rready,
+                        top_->m_axi_model_bready, top_->m_axi_mask_awvalid,
+                        top_->m_axi_mask_wvalid, top_->m_axi_mask_bready);
+          // every case reports it, the reset cases fail on it
+          if (test_.get("reset_ports", "report") == "check") {
+            fail(text);
+          } else {
+            std::printf("  note: %s\n", text);
+          }
+        }
+      }
+      return;
+    }
+    if (in_reset_) return;
+    if (top_->m_axi_mask_awvalid || top_->m_axi_mask_wvalid ||
+        !top_->m_axi_mask_bready) {
+      if (mask_errors_++ == 0) fail("mask port is not idle");
+    }
+    if (release_cycles_ > 3 && !top_->s_axis_video_tready) {
+      if (tready_errors_++ == 0) fail("s_axis_video_tready low out of reset");
+    }
+    release_cycles_++;
+  }
+
+  void ar_check(const axi_mem::AxiMgr& in) {
+    if (in.arid != 0 || in.arsize != 6 || in.arburst != 1 ||
+        top_->m_axi_model_arlock != 0 || (in.araddr & 63) != 0 ||
+        top_->m_axi_model_arcache != 3 || top_->m_axi_model_arprot != 0 ||
+        top_->m_axi_model_arqos != 0) {
+      fail("model AR attributes");
+    }
+    // reads of one frame rise through the model, a new frame starts lower
+    if (in.araddr <= last_read_addr_) read_frames_++;
+    last_read_addr_ = in.araddr + 64 * static_cast<uint64_t>(in.arlen);
+  }
+
+  void aw_check(const axi_mem::AxiMgr& in) {
+    if (in.awid != 0 || in.awsize != 6 || in.awburst != 1 ||
+        top_->m_axi_model_awlock != 0 || (in.awaddr & 63) != 0 ||
+        top_->m_axi_model_awcache != 3 || top_->m_axi_model_awprot != 0 ||
+        top_->m_axi_model_awqos != 0) {
+      fail("model AW attributes");
+    }
+  }
+
+  void hook_memory() {
+    mem_->on_r_beat = [this](const axi_mem::Burst&, uint32_t, uint64_t addr,
+                             const uint32_t*, uint32_t resp, bool, uint64_t) {
+      model_.on_read(addr, resp);
+      model_.on_read(addr + kRecordBytes, resp);
+    };
+    mem_->on_w_beat = [this](const axi_mem::Burst&, uint32_t, uint64_t addr,
+                             const uint32_t* data, uint64_t strb, bool, uint64_t) {
+      uint64_t low = strb & 0xFFFFFFFFull;
+      uint64_t high = strb >> 32;
+      if ((low != 0 && low != 0xFFFFFFFFull) || (high != 0 && high != 0xFFFFFFFFull) ||
+          (low == 0 && high != 0)) {
+        fail("model write strobes are not whole records");
+      }
+      uint32_t words[16] = {};
+      if (low) {
+        std::copy(data, data + 8, words);
+        model_.on_write(addr, words_to_bits(words));
+      }
+      if (high) {
+        std::copy(data + 8, data + 16, words);
+        model_.on_write(addr + kRecordBytes, words_to_bits(words));
+      }
+    };
+    mem_->on_b = [this](const axi_mem::Burst& burst, uint32_t resp, uint64_t) {
+      std::vector<uint64_t> addrs;
+      for (uint32_t beat = 0; beat <= burst.len; beat++) {
+        uint64_t addr = burst.addr + 64ull * beat;
+        size_t at = static_cast<size_t>(beat) * 64;
+        if (burst.strobes[at]) addrs.push_back(addr);
+        if (burst.strobes[at + 32]) addrs.push_back(addr + kRecordBytes);
+      }
+      model_.on_write_resp(addrs, resp);
+    };
+  }
+
+  // accuracy against the double-precision model, over the last frames
+  struct Accuracy {
+    std::vector<DoubleRecord> records;
+    double bias = 0.0;
+    double bias_abs = 0.0;
+    double disagree = 0.0;
+    double samples = 0.0;
+  } accuracy_;
+
+  void hook_accuracy() {
+    uint64_t frames = static_cast<uint64_t>(test_.number("frames", 8));
+    uint64_t measured = static_cast<uint64_t>(test_.number("accuracy"));
+    model_.on_pair = [this, frames, measured](uint64_t frame, const Config& cfg,
+                                              const PixelIn* pixels, int count,
+                                              uint64_t pair, const PairOut& out,
+                                              uint32_t gain) {
+      if (count != 2) return;
+      if (accuracy_.records.size() <= pair) accuracy_.records.resize(pair + 1);
+      DoubleRecord& real = accuracy_.records[pair];
+      DoublePairOut reference = double_process_pair(cfg, pixels, real, false,
+                                                    gain / 16384.0);
+      if (frame + measured < frames) return;
+      for (int pixel = 0; pixel < 2; pixel++) {
+        double bias = out.rec.pix[pixel].mu0 / 256.0 - real.pix[pixel].mean[0];
+        accuracy_.bias += bias;
+        accuracy_.bias_abs += bias < 0 ? -bias : bias;
+        if (out.res[pixel].fg != reference.res[pixel].fg) accuracy_.disagree += 1.0;
+        accuracy_.samples += 1.0;
+      }
+    };
+  }
+
+  void report_accuracy() {
+    if (!test_.has("accuracy")) return;
+    double samples = accuracy_.samples > 0 ? accuracy_.samples : 1.0;
+    double bias = accuracy_.bias / samples;
+    double disagree = 100.0 * accuracy_.disagree / samples;
+    std::printf("  accuracy at alpha 0x%04x over the last %lld frames: bias %+.4f LSB,"
+                " mean |bias| %.4f LSB, mask disagreement %.4f%% of %.0f pixels\n",
+                static_cast<unsigned>(test_.number("alpha")),
+                static_cast<long long>(test_.number("accuracy")), bias,
+                accuracy_.bias_abs / samples, disagree, accuracy_.samples);
+    if (accuracy_.samples == 0) fail("no pixel measured");
+    if (bias > 0.25 || bias < -0.25) fail("mean background bias beyond 0.25 LSB");
+    if (disagree > 0.2) fail("mask disagreement beyond 0.2%");
+  }
+
+  // register access
+
+  enum Tag : uint32_t { kTagTest = 0, kTagStatus = 1, kTagClear = 2, kTagGain = 3 };
+
+  void apb_done(const ApbDriver::Transfer& transfer) {
+    if (transfer.write && transfer.tag == kTagTest) {
+      bool config = regs_.readable(transfer.addr);
+      if (config && commits_unseen_ > 0) {
+        fail("configuration write while a start of frame waits for its commit");
+      }
+    }
+    if (transfer.write) regs_.write(transfer.addr, transfer.data, transfer.strb);
+    if (transfer.error != !regs_.mapped(transfer.addr)) {
+      char text[96];
+      std::snprintf(text, sizeof text, "pslverr %d on 0x%03x", transfer.error,
+                    transfer.addr);
+      fail(text);
+    }
+    switch (transfer.tag) {
+      case kTagStatus:
+        handle_status(transfer.rdata);
+        break;
+      case kTagClear:
+        irq_busy_ = false;
+        break;
+      case kTagGain:
+        gain_reads_.push_back({gain_frame_.front(), transfer.rdata});
+        gain_frame_.pop_front();
+        break;
+      default:
+        results_[transfer.id] = transfer;
+        break;
+    }
+  }
+
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    uint64_t id = apb_->post(true, addr, data, strb);
+    wait_for([this, id] { return results_.count(id) != 0; }, 10000, "apb write");
+  }
+
+  ApbDriver::Transfer access(bool is_write, uint32_t addr, uint32_t data = 0,
+                             uint32_t strb = 0xF) {
+    uint64_t id = apb_->post(is_write, addr, data, strb);
+    wait_for([this, id] { return results_.count(id) != 0; }, 10000, "apb access");
+    ApbDriver::Transfer result = results_[id];
+    results_.erase(id);
+    return result;
+  }
+
+  uint32_t read(uint32_t addr) { return access(false, addr).rdata; }
+
+  void service_irq() {
+    if (!irq_busy_ && top_->irq && enable_irq_) {
+      irq_busy_ = true;
+      apb_->post(false, kRegIrqStatus, 0, 0xF, kTagStatus);
+    }
+    while (!gain_due_.empty() && gain_due_.front().cycle <= cycle_) {
+      gain_frame_.push_back(gain_due_.front().frame);
+      apb_->post(false, kRegGain, 0, 0xF, kTagGain);
+      gain_due_.pop_front();
+    }
+  }
+
+  void beat_accepted(const VideoBeat& beat) {
+    InBeat in;
+    in.data = beat.data;
+    in.user = beat.user;
+    in.last = beat.last;
+    if (beat.user) {
+      bool held = regs_.hold();
+      regs_.commit();
+      model_.push_commit(regs_.committed(), held);
+      if (!held) commits_taken_++;
+      commits_unseen_++;
+    }
+    model_.push_beat(in);
+  }
+
+  void compare_output() {
+    if (!compare_) {
+      observed_.clear();
+      model_.out.clear();
+      return;
+    }
+    while (!observed_.empty() && !model_.out.empty()) {
+      const StreamBeat& seen = observed_.front();
+      const OutBeat& expected = model_.out.front();
+      if (seen.data != expected.data || seen.user != expected.user ||
+          seen.last != expected.last) {
+        if (output_errors_++ < 5) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "output frame %" PRIu64 " (%u,%u): seen data 0x%06x user %d last %d,"
+                        " expected 0x%06x user %d last %d",
+                        expected.frame, expected.x, expected.y, seen.data, seen.user,
+                        seen.last, expected.data, expected.user, expected.last);
+          fail(text);
+        }
+      }
+      output_beats_++;
+      observed_.pop_front();
+      model_.out.pop_front();
+    }
+  }
+
+  void handle_status(uint32_t status) {
+    uint32_t mine = status & 0x3;
+    if (status & 1) {
+      starts_seen_++;
+      if (commits_unseen_ > 0) commits_unseen_--;
+    }
+    if (status & 2) {
+      dones_seen_++;
+      gain_due_.push_back({cycle_ + 300, epoch_first_ + dones_seen_ - 1});
+    }
+    if (mine) {
+      apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
+    } else {
+      irq_busy_ = false;
+    }
+  }
+
+  // reset
+
+  void apply_reset(uint32_t cycles) {
+    model_.advance();
+    top_->rst_n = 0;
+    in_reset_ = true;
+    release_cycles_ = 0;
+    apb_->flush();
+    results_.clear();
+    gain_frame_.clear();
+    enable_irq_ = false;
+    video_->flush();
+    sink_->reset();
+    mem_->reset();
+    observed_.clear();
+    irq_busy_ = false;
+    gain_due_.clear();
+    for (uint32_t index = 0; index < cycles; index++) tick();
+    model_.reset();
+    regs_.reset();
+    epoch_first_ = model_.first_frame_of_epoch();
+    ended_at_epoch_ = model_.frames_ended();
+    starts_seen_ = dones_seen_ = 0;
+    commits_taken_ = 0;
+    commits_unseen_ = 0;
+    read_frames_ = 0;
+    last_read_addr_ = 0;
+    top_->rst_n = 1;
+    in_reset_ = false;
+  }
+
+  // configuration
+
+  void write_config(bool first);
+  void randomize_config();
+  VideoFrame next_frame(uint32_t index);
+  void parse_fault(const std::string& text);
+  bool drain();
+  void final_checks();
+  void check_registers();
+
+  static void range(std::map<std::string, std::string>& settings, const std::string& key,
+                    uint32_t& low, uint32_t& high, uint32_t low_default,
+                    uint32_t high_default) {
+    low = low_default;
+    high = high_default;
+    if (!settings.count(key)) return;
+    std::string text = settings[key];
+    size_t colon = text.find(':');
+    low = std::stoul(text.substr(0, colon));
+    high = colon == std::string::npos ? low : std::stoul(text.substr(colon + 1));
+  }
+
+  static std::vector<std::string> list(std::map<std::string, std::string>& settings,
+                                       const std::string& key) {
+    std::vector<std::string> items;
+    if (!settings.count(key)) return items;
+    std::string text = settings[key];
+    size_t start = 0;
+    while (start <= text.size()) {
+      size_t comma = text.find(',', start);
+      if (comma == std::string::npos) comma = text.size();
+      if (comma > start) items.push_back(text.substr(start, comma - start));
+      start = comma + 1;
+    }
+    return items;
+  }
+
+  void fail(const std::string& text) {
+    failures_++;
+    if (failures_ <= 40) std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, text.c_str());
+  }
+
+  const CaseFile& test_;
+  uint32_t seed_;
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vegb_top> top_;
+  std::unique_ptr<axi_mem::AxiMem> mem_;
+  std::unique_ptr<ApbDriver> apb_;
+  std::unique_ptr<VideoSource> video_;
+  std::unique_ptr<StreamSink> sink_;
+  RegModel regs_;
+  TopModel model_;
+  std::vector<VideoFrame> scene_;
+  std::vector<ScheduledFault> faults_;
+  VideoTiming timing_;
+  std::deque<StreamBeat> observed_;
+  struct GainCheck {
+    uint64_t cycle;
+    uint64_t frame;
+  };
+  std::deque<GainCheck> gain_due_;
+  std::vector<std::pair<uint64_t, uint32_t>> gain_reads_;
+  std::deque<uint64_t> gain_frame_;
+  std::map<uint64_t, ApbDriver::Transfer> results_;
+  bool enable_irq_ = false;
+  bool compare_ = true;
+
+ public:
+  uint64_t cycle_ = 0;
+  uint64_t max_cycles_ = 0;
+  bool timed_out_ = false;
+  uint64_t failures_ = 0;
+  bool in_reset_ = true;
+  uint64_t release_cycles_ = 0;
+  uint64_t reset_errors_ = 0;
+  uint64_t mask_errors_ = 0;
+  uint64_t tready_errors_ = 0;
+  uint64_t output_errors_ = 0;
+  uint64_t output_beats_ = 0;
+  bool irq_busy_ = false;
+  uint64_t starts_seen_ = 0;
+  uint64_t dones_seen_ = 0;
+  uint64_t commits_taken_ = 0;
+  uint64_t commits_unseen_ = 0;
+  uint64_t epoch_first_ = 0;
+  uint64_t read_frames_ = 0;
+  uint64_t last_read_addr_ = 0;
+  uint64_t ended_at_epoch_ = 0;
+  uint64_t first_access_checks_ = 0;
+};
+
+}  // namespace
+}  // namespace egb
+
+namespace egb {
+namespace {
+
+void Bench::parse_fault(const std::string& text) {
+  std::vector<std::string> words = CaseFile::words(text);
+  if (words.size() < 2) {
+    fail("bad fault line: " + text);
+    return;
+  }
+  ScheduledFault item;
+  item.frame = static_cast<uint32_t>(std::stoul(words[0]));
+  const std::string& kind = words[1];
+  if (kind == "short_line") {
+    item.fault.kind = VideoFault::kShortLine;
+  } else if (kind == "long_line") {
+    item.fault.kind = VideoFault::kLongLine;
+  } else if (kind == "missing_last") {
+    item.fault.kind = VideoFault::kMissingLast;
+  } else if (kind == "extra_lines") {
+    item.fault.kind = VideoFault::kExtraLines;
+  } else if (kind == "truncate") {
+    item.fault.kind = VideoFault::kTruncate;
+  } else if (kind == "truncate_last") {
+    item.fault.kind = VideoFault::kTruncateLast;
+  } else if (kind == "user_mid_line") {
+    item.fault.kind = VideoFault::kUserMidLine;
+  } else {
+    fail("unknown fault " + kind);
+    return;
+  }
+  if (words.size() > 2) item.fault.line = static_cast<uint32_t>(std::stoul(words[2]));
+  if (words.size() > 3) item.fault.length = static_cast<uint32_t>(std::stoul(words[3]));
+  faults_.push_back(item);
+}
+
+void Bench::write_config(bool first) {
+  if (first) {
+    enable_irq_ = true;
+    write(kRegIrqEnable, 0x3);
+  }
+  struct Key {
+    const char* name;
+    uint32_t addr;
+    int shift;
+    uint32_t mask;
+  };
+  static const Key keys[] = {
+      {"color", kRegMode, 0, 0x1},         {"track_en", kRegMode, 3, 0x1},
+      {"alpha", kRegLearn, 0, 0xFFFF},     {"fast_count", kRegLearn, 16, 0x3F},
+      {"k2", kRegMatch, 0, 0xFF},          {"bg_thresh", kRegMatch, 16, 0xFFFF},
+      {"init_weight", kRegInitWeight, 0, 0xFFFF},
+      {"init_var", kRegInitVar, 0, 0x7FFF},
+      {"var_min", kRegVarLimit, 0, 0x7FFF}, {"var_max", kRegVarLimit, 16, 0x7FFF},
+      {"chroma_thresh", kRegChromaThresh, 0, 0x1FFFFF},
+      {"track_dead", kRegTrackDead, 0, 0xFFFF},
+      {"track_majority", kRegTrackMajority, 0, 0xFF},
+      {"bypass", kRegCtrl, 1, 0x1},
+  };
+  std::map<uint32_t, uint32_t> values;
+  for (const Key& key : keys) {
+    if (!test_.has(key.name)) continue;
+    if (!values.count(key.addr)) values[key.addr] = regs_.read(key.addr);
+    uint32_t& value = values[key.addr];
+    value &= ~(key.mask << key.shift);
+    value |= (static_cast<uint32_t>(test_.number(key.name)) & key.mask) << key.shift;
+  }
+  uint32_t width = static_cast<uint32_t>(test_.number("width", 64));
+  uint32_t height = static_cast<uint32_t>(test_.number("height", 32));
+  values[kRegFrameSize] = width | (height << 16);
+  if (test_.has("base")) {
+    uint64_t base = static_cast<uint64_t>(test_.number("base"));
+    values[kRegModelBaseLo] = static_cast<uint32_t>(base);
+    values[kRegModelBaseHi] = static_cast<uint32_t>(base >> 32);
+  }
+  for (const auto& item : values) write(item.first, item.second);
+  for (const std::string& text : test_.all("zone")) {
+    auto words = CaseFile::words(text);
+    if (words.size() < 5) {
+      fail("bad zone line: " + text);
+      continue;
+    }
+    int zone = std::stoi(words[0]);
+    uint32_t x0 = std::stoul(words[1]), y0 = std::stoul(words[2]);
+    uint32_t x1 = std::stoul(words[3]), y1 = std::stoul(words[4]);
+    uint32_t ctrl = 1;
+    for (size_t index = 5; index < words.size(); index++) {
+      if (words[index] == "freeze") ctrl |= 2;
+      if (words[index] == "reset") ctrl |= 4;
+      if (words[index] == "off") ctrl &= ~1u;
+    }
+    write(reg_zone_x(zone), x0 | (x1 << 16));
+    write(reg_zone_y(zone), y0 | (y1 << 16));
+    write(reg_zone_ctrl(zone), ctrl);
+  }
+  for (const std::string& text : test_.all("reg")) {
+    auto words = CaseFile::words(text);
+    if (words.size() == 2) write(std::stoul(words[0], nullptr, 0), std::stoul(words[1], nullptr, 0));
+  }
+}
+
+// a new configuration for the next frame, every field drawn in its legal range
+void Bench::randomize_config() {
+  std::set<std::string> fields;
+  for (const std::string& word : CaseFile::words(test_.get("random"))) fields.insert(word);
+  auto draw = [this](uint32_t low, uint32_t high) {
+    return std::uniform_int_distribution<uint32_t>(low, high)(rng_);
+  };
+  if (fields.count("alpha")) {
+    static const uint32_t rates[] = {0x0040, 0x0080, 0x0100, 0x0800, 0x1000, 0x0555};
+    uint32_t learn = regs_.read(kRegLearn) & ~0xFFFFu;
+    learn = (learn & ~(0x3Fu << 16)) | (draw(0, 20) << 16);
+    write(kRegLearn, learn | rates[draw(0, 5)]);
+  }
+  if (fields.count("k2")) {
+    write(kRegMatch, draw(16, 200) | (draw(0x8000, 0xE000) << 16));
+  }
+  if (fields.count("thresh")) {
+    uint32_t var_min = draw(0x20, 0x200);
+    uint32_t var_max = draw(0x4000, 0x7FFF);
+    write(kRegVarLimit, var_min | (var_max << 16));
+    write(kRegInitVar, draw(var_min, 0x3000));
+    write(kRegInitWeight, draw(0x400, 0x2000));
+    write(kRegChromaThresh, draw(50, 2000));
+  }
+  if (fields.count("color")) {
+    uint32_t mode = regs_.read(kRegMode);
+    if (draw(0, 3) == 0) write(kRegMode, mode ^ 1u);
+  }
+  if (fields.count("size")) {
+    if (draw(0, 2) == 0) {
+      uint32_t width = 2 * draw(32, 72);
+      uint32_t height = draw(32, 44);
+      write(kRegFrameSize, width | (height << 16));
+    }
+  }
+  if (fields.count("base")) {
+    if (draw(0, 5) == 0) write(kRegModelBaseLo, draw(0, 3) * 0x40000 + draw(0, 7) * 64);
+  }
+  if (fields.count("zones")) {
+    int zone = static_cast<int>(draw(0, kZones - 1));
+    uint32_t x0 = draw(0, 100), x1 = draw(0, 140);
+    uint32_t y0 = draw(0, 30), y1 = draw(0, 44);
+    write(reg_zone_x(zone), x0 | (x1 << 16));
+    write(reg_zone_y(zone), y0 | (y1 << 16));
+    write(reg_zone_ctrl(zone), draw(0, 7));
+  }
+  if (fields.count("model_reset") && draw(0, 6) == 0) {
+    write(kRegCtrl, (regs_.read(kRegCtrl) & 0x3) | 0x4);
+  }
+  if (fields.count("bypass")) {
+    uint32_t ctrl = regs_.read(kRegCtrl) & 0x3;
+    if (draw(0, 6) == 0) ctrl ^= 0x2;
+    write(kRegCtrl, ctrl);
+  }
+}
+
+VideoFrame Bench::next_frame(uint32_t index) {
+  FrameConfig cfg = regs_.hold() ? regs_.committed() : regs_.shadow_config();
+  const VideoFrame& source = scene_[index % scene_.size()];
+  return fit_frame(source, cfg.engine.width, cfg.engine.height);
+}
+
+bool Bench::drain() {
+  bool compare = test_.number("compare", 1) != 0;
+  auto quiet = [this, compare] {
+    model_.advance();
+    bool done = video_->idle() && mem_->idle() && !apb_->busy() && !irq_busy_;
+    if (compare) {
+      done = done && !model_.beats_pending() && model_.out.empty() &&
+             observed_.empty() && !model_.writes_pending() &&
+             dones_seen_ == model_.frames_ended() - ended_at_epoch_;
+    }
+    return done;
+  };
+  if (!wait_for(quiet, max_cycles_, "the block to drain")) return false;
+  uint64_t beats = sink_->beats;
+  for (int index = 0; index < 2000; index++) tick();
+  if (sink_->beats != beats) fail("output beats after the last frame");
+  return quiet();
+}
+
+void Bench::final_checks() {
+  bool compare = compare_;
+  if (compare) {
+    for (const std::string& text : model_.errors) fail(text);
+  }
+  if (compare) {
+    if (!observed_.empty()) fail(std::to_string(observed_.size()) + " output beats not in the model");
+    if (!model_.out.empty()) fail(std::to_string(model_.out.size()) + " output beats missing");
+  }
+
+  // counters and status
+  uint32_t status = read(kRegIrqStatus);
+  for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+    uint32_t count = read(reg_counter(event));
+    uint64_t expected = std::min<uint64_t>(model_.events[event], 0xFFFF);
+    bool allowed = event == kEvOverflow && test_.number("allow_overflow", 0);
+    if (compare && count != expected && !allowed) {
+      fail("counter " + std::to_string(event) + " reads " + std::to_string(count) +
+           ", model " + std::to_string(expected));
+    }
+    if (((status >> event) & 1) != (count != 0 ? 1u : 0u)) {
+      fail("IRQ_STATUS bit " + std::to_string(event) + " disagrees with its counter");
+    }
+    std::printf("  event %d count %u\n", event, count);
+  }
+  if (test_.number("allow_overflow", 0) == 0 && video_->lost) {
+    fail(std::to_string(video_->lost) + " input beats offered with tready low");
+  }
+  uint32_t frame_count = read(kRegFrameCount);
+  if (frame_count != commits_taken_) {
+    fail("FRAME_COUNT " + std::to_string(frame_count) + ", commits " +
+         std::to_string(commits_taken_));
+  }
+  if (compare) {
+    uint64_t started = model_.frames_started() - epoch_first_;
+    if (starts_seen_ != started) {
+      fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " + std::to_string(started));
+    }
+  }
+
+  // gains
+  uint64_t gain_checks = 0;
+  for (const auto& item : gain_reads_) {
+    auto found = model_.gain_after.find(item.first);
+    if (compare && found != model_.gain_after.end()) {
+      gain_checks++;
+      if (found->second.gain != item.second) {
+        char text[120];
+        std::snprintf(text, sizeof text, "GAIN after frame %" PRIu64 " reads 0x%04x, model 0x%04x",
+                      item.first, item.second, found->second.gain);
+        fail(text);
+      }
+    }
+    if (test_.get("expect_gain") == "one" && item.second != kGainOne) {
+      fail("GAIN moved on a scene that must keep it at one");
+    }
+  }
+  for (const std::string& text : test_.all("expect_gain_range")) {
+    auto words = CaseFile::words(text);
+    uint64_t frame = std::stoull(words.at(0)) + epoch_first_;
+    uint32_t low = std::stoul(words.at(1), nullptr, 0);
+    uint32_t high = std::stoul(words.at(2), nullptr, 0);
+    bool found = false;
+    for (const auto& item : gain_reads_) {
+      if (item.first != frame) continue;
+      found = true;
+      std::printf("  gain after frame %" PRIu64 ": 0x%04x\n", frame, item.second);
+      if (item.second < low || item.second > high) {
+        fail("GAIN after frame " + std::to_string(frame) + " outside its expected range");
+      }
+    }
+    if (!found) fail("no GAIN read after frame " + std::to_string(frame));
+  }
+
+  // memory image
+  uint64_t records = 0;
+  if (compare) {
+    for (const auto& item : model_.written()) {
+      uint8_t bytes[32];
+      mem_->read_bytes(item.first, bytes, 32);
+      uint32_t words[16] = {};
+      for (int word = 0; word < 8; word++) {
+        words[word] = bytes[4 * word] | (bytes[4 * word + 1] << 8) |
+                      (bytes[4 * word + 2] << 16) |
+                      (static_cast<uint32_t>(bytes[4 * word + 3]) << 24);
+      }
+      if (words_to_bits(words) != item.second) {
+        if (records++ < 5) {
+          char text[80];
+          std::snprintf(text, sizeof text, "memory record 0x%" PRIx64 " differs from the model",
+                        item.first);
+          fail(text);
+        }
+      }
+    }
+  }
+  if (reset_errors_) {
+    std::printf("  a port was active in %" PRIu64 " cycles of reset\n", reset_errors_);
+  }
+  if (mem_->counters().violations) fail("model port protocol violations");
+  if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
+
+  // stream rate per line, and the spacing of line ends within a frame
+  double worst = 1.0, sum = 0.0;
+  uint64_t longest = 0, intervals = 0, interval_sum = 0, previous_end = 0;
+  for (const auto& line : sink_->lines) {
+    uint64_t span = line.last - line.first + 1;
+    double rate = static_cast<double>(line.beats) / static_cast<double>(span);
+    worst = std::min(worst, rate);
+    sum += rate;
+    longest = std::max(longest, span);
+    if (previous_end && line.last - previous_end < 4 * span) {
+      interval_sum += line.last - previous_end;
+      intervals++;
+    }
+    previous_end = line.last;
+  }
+  double average = sink_->lines.empty() ? 0.0 : sum / static_cast<double>(sink_->lines.size());
+  std::printf("  cycles %" PRIu64 ", output beats %" PRIu64 ", lines %zu, records checked %" PRIu64
+              ", gain reads %zu (%" PRIu64 " against the model)\n",
+              cycle_, sink_->beats, sink_->lines.size(), model_.checked_records,
+              gain_reads_.size(), gain_checks);
+  std::printf("  output rate per line: average %.4f, lowest %.4f pixels per clock\n", average, worst);
+  std::printf("  model reads: bursts %" PRIu64 ", most outstanding %zu; writes: bursts %" PRIu64
+              ", most outstanding %zu\n",
+              mem_->counters().ar_bursts, mem_->counters().rd_outstanding_max,
+              mem_->counters().aw_bursts, mem_->counters().wr_outstanding_max);
+  std::printf("  longest output line %" PRIu64 " clocks, line ends every %.1f clocks on average\n",
+              longest, intervals ? static_cast<double>(interval_sum) / intervals : 0.0);
+  uint64_t span_limit = static_cast<uint64_t>(test_.number("max_line_span", 0));
+  if (span_limit && longest > span_limit) {
+    fail("an output line took more than " + std::to_string(span_limit) + " clocks");
+  }
+}
+
+// reset values, read-write fields, clamps and unmapped addresses
+void Bench::check_registers() {
+  if (read(kRegId) != kIdValue) fail("ID register");
+  if (read(kRegVersion) != 0x00010000) fail("VERSION register");
+  if (read(kRegGain) != kGainOne) fail("GAIN reset value");
+  for (const auto& item : regs_.fields()) {
+    uint32_t value = read(item.first);
+    if (value != regs_.read(item.first)) {
+      char text[80];
+      std::snprintf(text, sizeof text, "reset value of 0x%03x: 0x%08x, expected 0x%08x",
+                    item.first, value, regs_.read(item.first));
+      fail(text);
+    }
+  }
+  for (const auto& item : regs_.fields()) {
+    for (uint32_t pattern : {0xFFFFFFFFu, 0x5A5A5A5Au, 0x00000000u, 0x12345678u}) {
+      access(true, item.first, pattern, 0xF);
+      uint32_t value = read(item.first);
+      if (value != regs_.read(item.first)) {
+        char text[96];
+        std::snprintf(text, sizeof text, "0x%03x after writing 0x%08x: 0x%08x, expected 0x%08x",
+                      item.first, pattern, value, regs_.read(item.first));
+        fail(text);
+      }
+    }
+  }
+  // strobes and the size clamp
+  access(true, kRegFrameSize, 0x00200030, 0x1);
+  access(true, kRegFrameSize, 0x0FFF0FFF, 0xC);
+  uint32_t size = read(kRegFrameSize);
+  if (size != regs_.read(kRegFrameSize)) fail("FRAME_SIZE strobes and clamp");
+  for (uint32_t addr : {0x01Cu, 0x03Cu, 0x10Cu, 0x1FCu, 0x244u, 0xFFCu}) {
+    ApbDriver::Transfer transfer = access(false, addr);
+    if (!transfer.error || transfer.rdata != 0) fail("unmapped read did not fail");
+  }
+  access(true, kRegId, 0);
+  if (read(kRegId) != kIdValue) fail("ID changed by a write");
+  for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+    if (read(reg_counter(event)) != 0) fail("counter reset value");
+  }
+}
+
+int Bench::run() {
+  top_->rst_n = 0;
+  for (int index = 0; index < 5; index++) tick();
+  top_->rst_n = 1;
+  in_reset_ = false;
+  for (int index = 0; index < 4; index++) tick();
+
+  if (test_.get("kind") == "registers") {
+    check_registers();
+    std::printf("  cycles %" PRIu64 "\n", cycle_);
+    return failures_ ? 1 : 0;
+  }
+
+  write_config(true);
+  if (test_.has("stray")) video_->push_stray(static_cast<uint32_t>(test_.number("stray")));
+
+  uint32_t frames = static_cast<uint32_t>(test_.number("frames", 8));
+  bool paced = test_.has("random") || test_.has("reset") || test_.has("frame_reg") ||
+               test_.number("paced", 0);
+  std::vector<std::string> resets = test_.all("reset");
+  uint64_t commits_wanted = 0;
+  for (uint32_t frame = 0; frame < frames && !timed_out_; frame++) {
+    for (const std::string& text : test_.all("frame_reg")) {
+      auto words = CaseFile::words(text);
+      if (words.size() == 3 && std::stoul(words[0]) == frame) {
+        write(std::stoul(words[1], nullptr, 0), std::stoul(words[2], nullptr, 0));
+      }
+    }
+    std::vector<VideoFault> faults;
+    for (const ScheduledFault& item : faults_) {
+      if (item.frame != frame) continue;
+      faults.push_back(item.fault);
+      if (item.fault.kind == VideoFault::kUserMidLine) commits_wanted++;
+    }
+    video_->push_frame(next_frame(frame), timing_, faults);
+    commits_wanted++;
+    if (!paced) continue;
+
+    wait_for([this, commits_wanted] { return starts_seen_ >= commits_wanted; }, max_cycles_,
+             "the frame's start");
+    for (const std::string& text : resets) {
+      auto words = CaseFile::words(text);
+      if (words.size() < 2 || std::stoul(words[0]) != frame) continue;
+      uint64_t until = cycle_ + std::stoull(words[1]);
+      wait_for([this, until] { return cycle_ >= until; }, max_cycles_, "reset point");
+      apply_reset(static_cast<uint32_t>(test_.number("reset_cycles", 6)));
+      if (words.size() > 2 && words[2] == "first_cycle") {
+        // a start of frame and an apb read both offered from the release on
+        VideoBeat beat;
+        beat.data = video_data(300, 512);
+        beat.user = true;
+        beat.wait_ready = true;
+        video_->push(beat);
+        uint64_t id = apb_->post(false, kRegId);
+        uint64_t release = cycle_;
+        wait_for([this, id] { return results_.count(id) != 0; }, 100, "first apb read");
+        if (results_[id].rdata != kIdValue || results_[id].error) fail("first read after reset");
+        if (results_[id].wait_cycles > 4) fail("first read after reset took too long");
+        results_.erase(id);
+        wait_for([this] { return video_->accepted.size() > 0 && video_->idle(); }, 100,
+                 "first beat after reset");
+        std::printf("  first beat after reset taken %" PRIu64 " cycles after the release\n",
+                    cycle_ - release);
+        // that beat opened a frame of the reset size, cut by the next one
+        commits_wanted = 1;
+        first_access_checks_++;
+        enable_irq_ = true;
+        write(kRegIrqEnable, 0x3);
+        wait_for([this] { return starts_seen_ >= 1; }, 10000, "commit of the first beat");
+        write_config(false);
+      } else {
+        commits_wanted = 0;
+        write_config(true);
+      }
+    }
+    if (test_.has("random")) randomize_config();
+  }
+  drain();
+  final_checks();
+  report_accuracy();
+  return failures_ ? 1 : 0;
+}
+
+}  // namespace
+}  // namespace egb
+
+int main(int argc, char** argv) {
+  std::string case_path;
+  std::string scenes = "build/top/scenes";
+  uint32_t seed = 1;
+  std::string coverage;
+  for (int index = 1; index < argc; index++) {
+    std::string arg = argv[index];
+    if (arg == "--case" && index + 1 < argc) case_path = argv[++index];
+    else if (arg == "--scenes" && index + 1 < argc) scenes = argv[++index];
+    else if (arg == "--seed" && index + 1 < argc) seed = static_cast<uint32_t>(std::stoul(argv[++index]));
+    else if (arg == "--coverage" && index + 1 < argc) coverage = argv[++index];
+  }
+  egb::CaseFile test;
+  if (case_path.empty() || !test.load(case_path)) {
+    std::printf("FAIL: cannot read case %s\n", case_path.c_str());
+    return 2;
+  }
+  if (test.has("seed")) seed = static_cast<uint32_t>(test.number("seed"));
+  std::printf("case %s, seed %u\n", case_path.c_str(), seed);
+  int status;
+  {
+    egb::Bench bench(test, scenes, seed, argc, argv);
+    bench.coverage_path_ = coverage;
+    status = bench.failures_ ? 1 : bench.run();
+    std::printf("%s: %s\n", case_path.c_str(), status ? "FAIL" : "PASS");
+  }
+  return status;
+}
