@@ -19,6 +19,7 @@ OPERATORS = [
     ("inc-dec", "+ 1'b1", "- 1'b1"),
     ("add-sub", " + ", " - "),
     ("sub-add", " - ", " + "),
+    ("if-drop-not", "if (!", "if ("),
     ("if-not", "if (", "if (!"),
     ("one-zero", "1'b1", "1'b0"),
     ("zero-one", "1'b0", "1'b1"),
