@@ -26,15 +26,16 @@ that test is not yet written or does not yet pass.
        and 2 coarser (`Pixel processing`, record layout). Round half to even
        at every narrowing step.
      - ``make sweep`` (fixed-point against double model at alpha 1/16, 1/32,
-       1/256, 1/1024); ``make accuracy``
+       1/256, 1/1024) and ``make accuracy`` (the RTL for 300 frames at each
+       of those alphas against the double model); both meet the targets
    * - R2
      - Dark shoppers (luma 200) over 10% of a floor at luma 600. A plain sum
        ratio gives a gain of 0.933 and the whole frame turns foreground.
      - high
      - Log-ratio histogram of stable pixels, majority test on the fullest bin
        and its neighbours, ratio of sums over those bins only.
-     - ``make test-top``, dark walker scene (gain must stay exactly one) and
-       step scenes
+     - ``make test-top``: ``top_track_dark_walker`` (gain stays exactly
+       one), ``top_track_up`` and ``top_track_static``
    * - R3
      - A red box left on a grey floor. Foreground by chroma blocked the
        chroma update, so the pixels stayed foreground forever. A mono to
@@ -42,8 +43,9 @@ that test is not yet written or does not yet pass.
      - high
      - Chroma update gated on the luma decision alone, gain applied to the
        chroma offsets, a mono/color change invalidates the model.
-     - ``make test-engine`` (chroma update cases); left-object and mono to
-       color scenes are in the test plan and not yet written
+     - ``make test-engine`` checks the chroma gate bit for bit. The
+       left-object, mono to color and colored lighting-step scenes are in the
+       test plan and not yet written
    * - R4
      - 4K, line 1000 short, then the next start of frame. The cut frame never
        reaches full acknowledgement, so the next frame's fetch waits forever.
@@ -51,7 +53,7 @@ that test is not yet written or does not yet pass.
      - A cut frame is closed at the cut. The fence opens when the previous
        frame is closed with no write outstanding.
      - ``make model`` (protocol model); ``make test-dma`` cut cases;
-       ``make test-top`` missing end of frame cases
+       ``make test-top``: ``top_input_errors``, ``top_cut_stress``
    * - R5
      - The first frame after reset is cut at line 100, or a write returns
        SLVERR. Garbage records are then trusted as valid.
@@ -59,8 +61,8 @@ that test is not yet written or does not yet pass.
      - Line initialization map, set by every invalidation and by write
        errors, cleared only by a full OKAY write of the line. Zone resets stay
        pending until a frame passes the zone.
-     - ``make test-top`` (cut initializing frame, write SLVERR, zone reset in
-       a cut frame)
+     - ``make test-top``: ``top_first_frame_faults`` (cut initializing
+       frame), ``top_write_error``, ``top_zone_reset_cut``
    * - R6
      - Padding of the open line plus a chain draining its rows after an early
        start of frame overflowed the input FIFO in 18 of 20 seeds.
@@ -68,16 +70,17 @@ that test is not yet written or does not yet pass.
      - A start of frame cuts the frame where it stands, without padding. The
        engine sends a cut marker and every window unit drops the rows it
        holds.
-     - ``make test-top`` truncated line, missing end of frame, good frame
-       under memory stress with the cut at the start, middle and end of a line
+     - ``make test-top``: ``top_cut_stress`` (truncated line, missing end of
+       frame, good frames under memory stress, cuts at the start, middle and
+       end of a line)
    * - R7
      - 30% lighting step with a frozen zone. Frozen pixels were written back
        without the gain, so the zone turned foreground from the second frame.
      - medium
      - Frozen and padding pixels write back the gain-rescaled record without
        learning and are left out of the tracker.
-     - ``make test-engine`` (freeze with gain cases); ``make test-top``
-       frozen zone under a step
+     - ``make test-engine`` (freeze with gain cases); ``make test-top``:
+       ``top_track_frozen``
    * - R8
      - A constant 2 us read latency at 4K30 timing needs 11.52 B per clock
        while 8 reads of 1 KB deliver 11.0, so the FIFO overflows around line
@@ -87,18 +90,21 @@ that test is not yet written or does not yet pass.
        parameter, and ten cover a constant 2 us. The limit of 1.91 us at the
        default is documented.
      - ``make test-dma`` rate figures at constant 1.9 and 2.0 us;
-       ``make test-stress``
+       ``make test-stress``: 1.9 us at 8 reads and 2.0 us at 10 reads do not
+       overflow, 2.0 us at 8 reads overflows, is counted and recovers
    * - R9a
      - Fast learning at the initialization frame would use a rate of one and
        a weight of one that Q0.16 cannot hold.
      - low
      - Initialization sets the count to 1 and one is encoded as 0xFFFF.
-     - ``make test-engine``; first frames in ``make test-top``
+     - ``make test-engine``; the first frames of every ``make test-top``
+       case
    * - R9b
      - A writeback credit of one record cannot cover the engine's depth.
      - low
      - Credits cover the whole engine depth.
-     - ``make test-dma`` (write latency with W and B ready deasserted)
+     - ``make test-dma`` (write latencies of 2,000 to 3,000 clocks and the
+       stress case with W and B ready deasserted)
    * - R9c
      - Denoise of a background pixel that matched nothing must use the
        rank-0 mean, or its output noise is near -9 dB.
@@ -110,18 +116,21 @@ that test is not yet written or does not yet pass.
        touches.
      - low
      - The fence compares the last line of each burst.
-     - ``make model``; ``make test-dma`` straddling cases
+     - ``make model``; ``make test-dma`` straddling cases (widths 66, 130
+       and 3840)
    * - R9e
      - A beat with tuser while a long line is being dropped must start the
        new frame.
      - low
      - tuser always starts a frame.
-     - ``make test-top`` (last line without tlast, then a good frame)
+     - ``make test-top``: ``top_input_errors`` (last line without tlast,
+       then a good frame)
    * - R9f
      - 40-bit words across two 39-bit macros waste area.
      - low
      - Words fill the 256-bit macros.
-     - ``make synth`` macro list
+     - ``make synth``: the netlist holds only fakeram7_256x256 and
+       fakeram7_64x256 macros
    * - N1
      - 5x5 morphology over a converged background of 500. A strap 4 pixels
        wide at 800 is opened out of the mask, so the blender pulls it to the
@@ -148,15 +157,16 @@ that test is not yet written or does not yet pass.
      - high
      - A padding pixel of an initialized pair writes a legal record with
        count 0, and a record read with count 0 is initialized.
-     - ``make test-engine`` (padding in initialized pairs); ``make test-top``
-       short line in the first frame
+     - ``make test-engine`` (padding in initialized pairs);
+       ``make test-top``: ``top_first_frame_faults``
    * - N4
      - A 30% drop in light (ratio 0.70) falls outside histogram bins spanning
        half an octave each way, so the gain stays one.
      - high
      - 40 bins covering 0.625 octave each way, with the rule for values
        beyond the range (`Illumination tracker`).
-     - ``make test-top`` steps of +30% and -30%
+     - ``make test-top``: ``top_track_up`` and ``top_track_down``;
+       ``make test-tracker``
    * - N5
      - A late OKAY of a cut frame's line arrives after the next frame's model
        reset set every map bit, and clears one.
@@ -164,10 +174,10 @@ that test is not yet written or does not yet pass.
      - A line report clears its bit only when its frame is not older than the
        last invalidation (`Video streams and frames`, line initialization
        map).
-     - ``make test-top`` late write response against a model reset
+     - ``make test-top``: ``top_late_write_cut``
    * - N6
      - A cut at pixel 2,000 of a line leaves that output line without tlast.
      - medium
      - The output stage completes the open line to the frame width with
        padding and tlast before the next frame.
-     - ``make test-top`` cut frame output line
+     - ``make test-top``: ``top_cut_tlast``
