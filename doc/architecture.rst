@@ -177,3 +177,75 @@ Events
 
 Each unit drives one-cycle pulses of ``egb_events_t`` fields. The top level
 ORs them into ``regs_events``; no two units drive the same field.
+
+Pipelines and latencies
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - As built
+   * - input beat to engine
+     - about six clocks through the input FIFO when it is empty. A start of
+       frame costs about four clocks for the commit and the snapshot
+   * - engine
+     - an even pixel waits in a hold register with its record until its odd
+       pixel or a cut marker arrives, then both enter the pipeline on
+       consecutive clocks. Results and tracker samples leave 10 and 11
+       clocks after the odd pixel is taken, the pair record 25 clocks after
+       it. There are 24 stage registers after issue
+   * - engine to output port
+     - two clocks from the entry FIFO to ``m_axis_video`` through a two-entry
+       skid buffer
+   * - tracker
+     - six stages from sample to bin. At the end of a frame the fullest bin,
+       the majority test and a one-bit-per-clock divider take about 66 clocks
+       before ``trk_eng_ready`` rises again
+   * - register file
+     - one wait state on every APB transfer, the read mux registered
+
+Credits
+-------
+
+The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124,
+because a frame that ends on a half beat leaves one record place unused and
+two frames can share the buffer. The output stage's entry FIFO holds
+``OUT_CREDITS`` (64) results. The top level passes both values to the engine
+and to the unit that owns the buffer.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Memory
+     - Organization
+     - Macros (``make synth``)
+   * - input FIFO
+     - 373 words of eleven 22-bit entries in one ``egb_ram_1p``, with staging
+       registers so that one push and one pop can happen every clock
+     - two fakeram7_256x256
+   * - fetch buffer
+     - 64 KB of records, ``MAX_WIDTH``/2 records of 256 bits
+     - eight fakeram7_256x256
+   * - writeback buffer
+     - 64 beats of 512 bits
+     - two fakeram7_64x256
+   * - line map, tracker bins, zone rectangles
+     - flops
+     -
+
+Fence
+-----
+
+The fetch compares the last line of every read burst with the writeback's
+watermark for the previous frame, or waits for that frame to close when the
+base, width or height changed or the previous frame followed a bypass run.
+It ignores the fence until it has once seen ``closed`` low after reset,
+because the fence's reset value would otherwise look like a closed frame 0.
+The ordering rules and the protocol model that checked them are in the
+interface specification (Model memory traffic).
