@@ -209,9 +209,9 @@ Pipelines and latencies
 Credits
 -------
 
-The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124,
-because a frame that ends on a half beat leaves one record place unused and
-two frames can share the buffer. The output stage's entry FIFO holds
+The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124.
+Four places are held back because a frame that ends on a half beat leaves one
+record place of its last beat unused. The output stage's entry FIFO holds
 ``OUT_CREDITS`` (64) results. The top level passes both values to the engine
 and to the unit that owns the buffer.
 
