@@ -51,8 +51,8 @@ clean:
 	rm -rf $(BUILD)
 
 # deliberate one-line faults, each applied to a copy of the design
-MUTANT_UNITS ?= regs engine tracker
+MUTANT_UNITS ?= regs engine tracker fetch writeback
 .PHONY: mutants
-mutants: mutant-equiv
+mutants: mutant-equiv mutant-equiv-m19
 	mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)

@@ -61,6 +61,10 @@ struct CaseSpec {
   int start_lead_max = 2;
   int engine_latency = 24;
   long reset_at_pop = -1;  // total pops before a reset in mid-traffic
+  int seq_first = 0;       // sequence number of the first frame after reset
+  int cut_lag = -1;        // clocks from the next start to the cut marker, -1 for either order
+  int lead_frame = -1;     // frame that must issue its first read before the B of lead_burst
+  long lead_burst = -1;
   bool measure_rate = false;
   uint64_t cycle_limit = 2000000;
 };
@@ -372,6 +376,13 @@ void Bench::on_w(const axi_mem::Burst& b, uint32_t beat, uint64_t addr, const ui
 }
 
 void Bench::on_b(const axi_mem::Burst& b, uint32_t resp) {
+  if (spec_.lead_frame >= 0 && b.number == uint64_t(spec_.lead_burst)) {
+    char text[200];
+    bool read = spec_.lead_frame < int(frames_.size()) && frames_[spec_.lead_frame].read_next > 0;
+    std::snprintf(text, sizeof text, "frame %d issued no read before the B of write burst %ld", spec_.lead_frame,
+                  spec_.lead_burst);
+    check(read, text);
+  }
   auto it = write_bursts_.find(b.number);
   if (resp != axi_mem::RESP_OKAY) write_error_bursts_++;
   if (it == write_bursts_.end()) return;
@@ -393,8 +404,8 @@ void Bench::start_frame() {
   fr.spec = spec_.frames[next_spec_++];
   fr.uid = uid_next_++;
   int index = int(frames_.size());
-  fr.seq = (index - epoch_first_) & 0xFF;
-  fr.parity = (index - epoch_first_) & 1;
+  fr.seq = (spec_.seq_first + index - epoch_first_) & 0xFF;
+  fr.parity = fr.seq & 1;
   fr.per_line = fr.spec.width / 2;
   fr.records = fr.per_line * fr.spec.height;
   fr.geom_change = index == epoch_first_ || frames_.back().spec.base != fr.spec.base ||
@@ -455,6 +466,10 @@ void Bench::drive() {
       start_pending_ = true;
       start_due_ = cycle_ + std::uniform_int_distribution<int>(1, 8)(rng_);
       cut_due_ = cycle_ + std::uniform_int_distribution<int>(1, 8)(rng_);
+      if (spec_.cut_lag >= 0) {
+        start_due_ = cycle_ + 1;
+        cut_due_ = start_due_ + uint64_t(spec_.cut_lag);
+      }
       if (next_spec_ >= spec_.frames.size()) check(false, "case ends with a cut frame");
     }
     if (cut_pending_ && cycle_ >= cut_due_ && credits_ > 0) {
@@ -714,6 +729,17 @@ bool Bench::closed(const Frame& fr) const { return fr.end_sent && fr.acked == fr
 void Bench::monitor_fence() {
   char text[200];
   int seq = top_->fence_seq;
+
+  // reset state until the first B
+  bool any_acked = false;
+  for (int i = epoch_first_; i < int(frames_.size()); i++) any_acked = any_acked || frames_[i].acked > 0;
+  if (!any_acked) {
+    std::snprintf(text, sizeof text,
+                  "fence shows seq %d, closed %d, open %d, %ld lines before the first B, expected seq 0, closed", seq,
+                  int(top_->fence_closed), int(top_->fence_open), long(top_->fence_lines_done));
+    check(seq == 0 && top_->fence_closed && !top_->fence_open && top_->fence_lines_done == 0, text);
+  }
+
   int f = -1;
   for (int i = int(frames_.size()) - 1; i >= epoch_first_; i--) {
     if (frames_[i].seq == seq && frames_[i].acked > 0) {
@@ -1084,6 +1110,37 @@ std::vector<CaseSpec> function_cases() {
   c.frames = repeat(4, 64, 8, BASE_A);
   c.mem = memory(29, 10, 40, 1500, 2500, 0.0);
   c.gap_min = c.gap_max = 2;
+  v.push_back(c);
+
+  // start-up states and the line release
+  c = CaseSpec();
+  c.name = "seq_wrap_after_reset";
+  c.frames = repeat(4, 64, 8, BASE_A);
+  c.mem = memory(32, 10, 30, 10, 30, 0.0);
+  c.mem.latency_rules.push_back(hold_write(0, 3000));
+  c.gap_min = c.gap_max = 2;
+  c.seq_first = 254;
+  c.cycle_limit = 100000;
+  v.push_back(c);
+
+  c = CaseSpec();
+  c.name = "cut_first_frame";
+  c.frames.push_back(FrameSpec{64, 8, BASE_A, 100});
+  append(c.frames, repeat(2, 64, 8, BASE_A));
+  c.mem = memory(33, 10, 40, 10, 40, 0.0);
+  c.cut_lag = 40;
+  c.cycle_limit = 100000;
+  v.push_back(c);
+
+  c = CaseSpec();
+  c.name = "fence_line_release";
+  c.frames = repeat(3, 64, 8, BASE_A);
+  c.mem = memory(34, 10, 30, 10, 30, 0.0);
+  c.mem.latency_rules.push_back(hold_write(1, 3000));
+  c.gap_min = c.gap_max = 2;
+  c.lead_frame = 1;
+  c.lead_burst = 1;
+  c.cycle_limit = 100000;
   v.push_back(c);
 
   c = CaseSpec();

@@ -23,3 +23,50 @@ test-dma: $(DMA_BUILD)/out8/dma $(DMA_BUILD)/out10/dma
 	exit $$status
 
 TEST_TARGETS += test-dma
+
+# surviving DMA mutants that no case can kill
+EQY ?= eqy
+SBY ?= sby
+DMA_PROOF := $(BUILD)/mutants-proof-dma
+DMA_FETCH_SOURCES := rtl/egb_pkg.sv rtl/egb_fifo.sv rtl/egb_ram_1p.sv rtl/egb_fetch.sv
+DMA_WB_SOURCES := rtl/egb_pkg.sv rtl/egb_fifo.sv rtl/egb_ram_1p.sv rtl/egb_writeback.sv
+
+# $(1) folder, $(2) row whose fault goes into the gate copy of the fetch
+define DMA_FETCH_TREE
+	rm -rf $(1)
+	mkdir -p $(1)/gold $(1)/gate
+	cp $(DMA_FETCH_SOURCES) $(1)/gold/
+	cp $(DMA_FETCH_SOURCES) $(1)/gate/
+	python3 dv/mutants/equiv/apply.py dv/mutants/mutants.tsv $(2) $(1)/gate/egb_fetch.sv
+	printf '%s\n' $(notdir $(DMA_FETCH_SOURCES)) > $(1)/gold/files.f
+	cp $(1)/gold/files.f $(1)/gate/files.f
+	cp dv/mutants/equiv/M19.eqy $(1)/
+endef
+
+.PHONY: mutant-equiv-dma mutant-equiv-m19 mutant-equiv-m22
+mutant-equiv-dma: mutant-equiv-m19 mutant-equiv-m22
+
+# M19 must be proved equivalent, and M20, a fault in the same partition that
+# the testbench kills, must fail there alone
+mutant-equiv-m19:
+	$(call DMA_FETCH_TREE,$(DMA_PROOF)/M19,M19)
+	cd $(DMA_PROOF)/M19 && $(EQY) -f -j 4 M19.eqy > eqy.log 2>&1 || { tail -20 eqy.log; exit 1; }
+	grep "DONE (PASS" $(DMA_PROOF)/M19/eqy.log
+	$(call DMA_FETCH_TREE,$(DMA_PROOF)/M19-control,M20)
+	cd $(DMA_PROOF)/M19-control && ! $(EQY) -f -j 4 M19.eqy > eqy.log 2>&1
+	grep -q "Failed to prove equivalence for 1/" $(DMA_PROOF)/M19-control/eqy.log
+	grep "partition 'egb_fetch.fence_ok_q' using strategy 'pdr': partitions not equivalent" \
+	  $(DMA_PROOF)/M19-control/eqy.log
+
+# M22 differs from the design only for a record stream that breaks the engine's
+# framing, so it is checked on a miter under those rules, bounded, and the
+# control without the eof rule must fail on the line report
+mutant-equiv-m22:
+	rm -rf $(DMA_PROOF)/M22
+	mkdir -p $(DMA_PROOF)/M22
+	cp $(DMA_WB_SOURCES) dv/mutants/equiv/M22.sby dv/mutants/equiv/M22_miter.sv $(DMA_PROOF)/M22/
+	python3 dv/mutants/equiv/apply.py dv/mutants/mutants.tsv M22 $(DMA_PROOF)/M22/egb_writeback_gate.sv
+	sed -i 's/^module egb_writeback$$/module egb_writeback_gate/' $(DMA_PROOF)/M22/egb_writeback_gate.sv
+	cd $(DMA_PROOF)/M22 && $(SBY) -f M22.sby > sby.log 2>&1 || { tail -20 sby.log; exit 1; }
+	grep "DONE (PASS" $(DMA_PROOF)/M22/M22_miter/logfile.txt
+	grep "failed assertion m22_miter.line_same" $(DMA_PROOF)/M22/M22_control/logfile.txt
