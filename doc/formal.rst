@@ -1,0 +1,256 @@
+Formal proofs
+=============
+
+SymbiYosys proves the properties that simulation misses most easily: ordering,
+nothing lost or duplicated, the line fence and progress. Each proof runs on a
+small harness in ``dv/formal`` that instantiates one unit at small parameters,
+constrains its inputs with assumptions and checks the unit against reference
+state of its own (counters, queues, expected addresses) that is derived from
+the reference manual, not from the RTL. ``make formal`` runs every proof and
+fails on any failed, undecided or unreached result. ``make formal-faults``
+plants one fault at a time in a copy of a unit and requires its proof to fail.
+
+A bounded proof (BMC) holds for every input sequence up to the stated number
+of clock cycles after reset. An unbounded proof (PDR or k-induction) holds in
+every reachable state.
+
+Harness settings
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Parameters and environment
+   * - ``egb_input_fifo``
+     - ``ENTRY_W`` 128 with ``DEPTH`` 6 (two entries per RAM word, three
+       words), and ``ENTRY_W`` 64 with ``DEPTH`` 8 (four entries per word, two
+       words). Push and pop are free. The data follow two symbols: the chosen
+       beat carries ones in bits 0 and ``ENTRY_W``-1, every other beat zeros.
+   * - ``egb_line_map``
+     - The full 2,160-line map. Commits, invalidations and line reports are
+       free. The sequence number counts commits, and a report comes from a
+       committed frame at most 64 frames back. One line number is chosen
+       freely and held for the run.
+   * - ``egb_regs``
+     - The full register file. APB transfers follow the protocol (setup, then
+       access held until ``apb_pready``), and events, commits and the other
+       inputs are free.
+   * - ``egb_fetch``
+     - ``MAX_WIDTH`` 128, ``FETCH_OUTSTANDING`` 2. Widths 64 to 128, heights
+       2 and 3, any base below 16 KB. One start is held at a time and a frame
+       has read before the next start. Sequence numbers step by 1 to 3. A cut
+       follows at least one record taken by the engine. R returns the beats of
+       each burst in order, with any gaps. The fence shows a frame that has
+       begun reading, moves only to newer frames, and within one frame only
+       counts lines up and closes once. The progress run takes one frame of
+       64 by 1 with a memory and engine that never wait.
+   * - ``egb_writeback``
+     - ``WB_CREDITS`` 124. Frames of 3 pairs by 2 lines, any base below
+       16 KB, any sequence number differing from the last. The engine sends a
+       record or a cut marker in any cycle with a credit, and a cut only after
+       the first record of a frame. AW, W and B ready and valid are free, and
+       B arrives only for a burst whose last beat was sent.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 12 10 26
+
+   * - Property
+     - Unit
+     - Engine
+     - Depth
+     - Result
+     - Left out
+   * - The count never exceeds the depth, and ``push_full`` is set exactly
+       at the depth
+     - input FIFO
+     - abc pdr
+     - unbounded
+     - pass
+     - depth 4,096 and 22-bit entries
+   * - A chosen beat is popped exactly once, after every beat pushed before
+       it and before every beat pushed after it, with its end bits intact
+     - input FIFO
+     - abc pdr
+     - unbounded
+     - pass
+     - middle bits of an entry
+   * - A FIFO that holds a beat offers one within 3 cycles
+     - input FIFO
+     - abc pdr
+     - unbounded
+     - pass
+     -
+   * - A line bit is cleared only by an OKAY report of a frame not older
+       than the last invalidation, and the map equals the reference rule
+       (reset, invalidate, error and clear) for every line
+     - line map
+     - smtbmc yices, k-induction
+     - unbounded (k = 6)
+     - pass
+     - reports more than 64 frames old
+   * - A W1C write in the cycle of an event on the same bit leaves it set,
+       and IRQ_STATUS and IRQ_ENABLE follow the register rules
+     - register file
+     - abc pdr
+     - unbounded
+     - pass
+     - APB reads of the registers
+   * - ``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE one cycle later
+     - register file
+     - abc pdr
+     - unbounded
+     - pass
+     -
+   * - Every error counter equals its event count since the last write,
+       saturated at 0xFFFF, and never wraps
+     - register file
+     - abc pdr
+     - unbounded
+     - pass
+     - no planted fault reaches 0xFFFF (see below)
+   * - Read bursts of a frame start at the base and follow each other in
+       address order, so every record is requested once per frame, and the
+       next frame starts at its own base
+     - fetch
+     - smtbmc bitwuzla
+     - 30 cycles
+     - pass
+     - frames past the second, read errors, record data
+   * - Every read burst is exactly as long as allowed (16 beats, the 4 KB
+       page or the frame end), never crosses 4 KB, and carries the fixed AR
+       attributes
+     - fetch
+     - smtbmc bitwuzla
+     - 30 cycles
+     - pass
+     - 16-beat bursts are only reached by the cover run
+   * - No read burst of frame n+1 is presented unless the fence allows its
+       last line (the three fence rules, including bursts that straddle
+       lines), and at most ``FETCH_OUTSTANDING`` bursts are outstanding
+     - fetch
+     - smtbmc bitwuzla
+     - 30 cycles
+     - pass
+     - sequence numbers that wrap onto each other
+   * - With ``arready`` and ``fetch_eng_ready`` high, every R beat returned
+       as soon as it is owed and no cut, a 64 by 1 frame started after reset
+       is read and delivered, and the fetch is idle, within 56 cycles
+     - fetch
+     - smtbmc bitwuzla
+     - 60 cycles
+     - pass
+     - larger and later frames, fence waits, cuts
+   * - Write bursts of a frame start at the base, follow each other in
+       address order, cover only records received, and end only after 16
+       beats, at a 4 KB page or where the frame ended
+     - writeback
+     - smtbmc bitwuzla
+     - 16 cycles
+     - pass
+     - 16-beat bursts, frames wider than 3 pairs
+   * - W beats follow their AW, ``wlast`` ends each burst and ``wstrb`` is
+       the low half exactly on the last beat of a frame with an odd record
+       count, at most 16 writes are outstanding
+     - writeback
+     - smtbmc bitwuzla
+     - 16 cycles
+     - pass
+     - the outstanding limit is not reached within the depth
+   * - The fence shows the frame of the last B response, counts only lines
+       whose every record is acknowledged, and closes only once its frame
+       ended with every write acknowledged; line reports come in order and
+       only for acknowledged lines
+     - writeback
+     - smtbmc bitwuzla
+     - 16 cycles
+     - pass
+     - error flags of the line reports, record data
+
+The cover runs (``fetch.cover``, depth 40, and ``writeback.cover``, depth 16)
+show that the depths reach the behaviour the properties are about: a read of
+frame n+1 behind an open fence, a burst split at a 4 KB page, a read after a
+cut, a 16-beat read burst, a line report of line 1, a frame that closes before
+the next frame's first write, and a write burst split at a page.
+
+Fault checks
+------------
+
+Each fault below is planted in a copy of its unit under the build folder, and
+``make formal-faults`` requires the proof to fail on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Fault
+     - Change
+     - Failing property
+   * - FIFO bypass overtakes the RAM
+     - direct write no longer waits for a pending RAM read
+     - a beat is offered within 3 cycles
+   * - FIFO skips an entry
+     - read index steps by two
+     - no pop from an empty FIFO
+   * - line map without the guard
+     - every OKAY report clears
+     - map equals the reference rule
+   * - W1C wins over an event
+     - events masked by the written ones
+     - IRQ_STATUS follows the register rules
+   * - unmasked interrupt
+     - ``irq`` from IRQ_STATUS alone
+     - ``irq`` follows status and enable
+   * - counter clear drops an event
+     - a write clears to zero even with an event
+     - counter equals its event count
+   * - fence compared with the burst's last line by ``>=``
+     - off by one on the straddling line
+     - fence rules
+   * - 4 KB page ignored on reads
+     - burst length capped at 16 beats only
+     - read burst length
+   * - one read burst too many
+     - outstanding limit compared with ``<=``
+     - outstanding bursts
+   * - write burst closed one beat before the page end
+     - page test on address 0x3E
+     - write burst split
+   * - line reported one line early
+     - walker target one past the burst's lines
+     - line reports only for acknowledged lines
+   * - read skips a beat after a page
+     - next burst after a 4 KB page starts 64 bytes late
+     - read bursts in address order
+   * - burst sequencer hangs
+     - length stage never moves on
+     - frame read and delivered within 56 cycles
+   * - fence opens closed
+     - a new fence frame starts with ``closed`` set
+     - fence closes only once its writes are acknowledged
+
+The saturation of the error counters is proved, but no planted fault shows
+that the proof would catch a wrap, because a counterexample needs 65,535
+events and the PDR run did not find one within 500 seconds.
+
+Limits
+------
+
+The fetch and writeback proofs are bounded, so they say nothing about states
+first reached after 30 (fetch) or 16 (writeback) cycles, such as frames past
+the second or third, a full write queue or the 16th outstanding write. The
+harnesses use widths and heights far below the specification's minimum of 64
+by 32 (the writeback runs 6-record frames), so lines of 32 or more pairs are
+covered only through the fetch with 32 to 64 pairs per line and 1 to 3 lines.
+The progress proof uses a single line of 64 pixels to keep the frame within
+reach of the depth.
+The fence proof of the fetch checks the fetch against the fence it is given;
+that the writeback drives a truthful fence is a separate bounded proof, and no
+proof runs the two units together. Record data through the fetch and the
+writeback, read and write errors, bypass frames and reset in mid-frame are not
+covered by any proof.
