@@ -32,8 +32,8 @@ module egb_engine
 
   localparam int unsigned MATCH_STAGE = 8;
   localparam int unsigned OUT_STAGE = MATCH_STAGE + 1;
-  localparam int unsigned SORT_STAGE = 18;
-  localparam int unsigned PACK_STAGE = 22;
+  localparam int unsigned SORT_STAGE = 20;
+  localparam int unsigned PACK_STAGE = 24;
   localparam int unsigned LAST_STAGE = PACK_STAGE + 1;
   localparam int unsigned WB_CREDIT_W = $clog2(WB_CREDITS + 1);
   localparam int unsigned OUT_CREDIT_W = $clog2(OUT_CREDITS + 1);
@@ -62,35 +62,45 @@ module egb_engine
     logic [CMU_W-1:0]   cr;
   } egb_engine_tail_t;
 
-  // frame constants, from the engine's own fields of the configuration
+  // frame constants, from the engine's own fields of the configuration, with the variance
+  // initial value clamped only to the ceiling and the slot 1 and 2 floor left unset
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic egb_engine_const_t frame_constants(input egb_cfg_t cfg,
                                                         input logic [FRAME_SEQ_W-1:0] seq);
     egb_engine_const_t result;
-    logic [VAR_W-1:0] floor_value;
-    logic [VAR_W-1:0] init_value;
-    logic [VAR_W:0] floor12;
-    floor_value = (cfg.var_min == '0) ? VAR_W'(1) : cfg.var_min;
-    init_value = (cfg.init_var > cfg.var_max) ? cfg.var_max : cfg.init_var;
-    init_value = (init_value < floor_value) ? floor_value : init_value;
     result.color = cfg.color;
     result.alpha = cfg.alpha;
     result.fast_count = cfg.fast_count;
     result.k2 = cfg.k2;
     result.bg_thresh = cfg.bg_thresh;
     result.init_weight = cfg.init_weight;
-    result.var_init = init_value;
-    result.var_floor = floor_value;
+    result.var_init = (cfg.init_var > cfg.var_max) ? cfg.var_max : cfg.init_var;
+    result.var_floor = (cfg.var_min == '0) ? VAR_W'(1) : cfg.var_min;
     result.var_ceil = cfg.var_max;
-    floor12 = ((VAR_W + 1)'(floor_value) + (VAR_W + 1)'((1 << VAR_PROMOTE) - 1)) >> VAR_PROMOTE;
-    result.var12_floor = (floor12 > (VAR_W + 1)'(VAR12_MAX)) ? VAR12_MAX : VAR12_W'(floor12);
+    result.var12_floor = '0;
     result.var12_ceil = VAR12_W'(cfg.var_max >> VAR_PROMOTE);
     result.chroma_thresh = cfg.chroma_thresh;
     result.seq = seq;
     result.width = cfg.width;
     return result;
   endfunction
+
+  // slot 1 and 2 floor before its saturation, a floor of zero counts as one
+  function automatic logic [VAR_W:0] floor12_wide(input egb_cfg_t cfg);
+    logic [VAR_W:0] rounded;
+    rounded = ((VAR_W + 1)'(cfg.var_min) + (VAR_W + 1)'((1 << VAR_PROMOTE) - 1)) >> VAR_PROMOTE;
+    return (cfg.var_min == '0) ? (VAR_W + 1)'(1) : rounded;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic egb_engine_const_t frame_constants_final(input egb_engine_const_t early,
+                                                              input logic [VAR_W:0] floor12);
+    egb_engine_const_t result;
+    result = early;
+    result.var_init = (early.var_init < early.var_floor) ? early.var_floor : early.var_init;
+    result.var12_floor = (floor12 > (VAR_W + 1)'(VAR12_MAX)) ? VAR12_MAX : VAR12_W'(floor12);
+    return result;
+  endfunction
 
   // issue
   logic hold_valid_q;
@@ -234,40 +244,82 @@ module egb_engine
   logic [1:0] out_spend;
   logic out_refund;
   logic wb_spend;
+  logic [3:0] out_events;
+  logic [OUT_CREDIT_W-1:0] out_delta;
 
   assign out_spend  = even_issue ? 2'd2 : (cut_issue ? 2'd1 : 2'd0);
   assign out_refund = pair_launch && half_pair;
   assign wb_spend   = even_issue || cut_issue;
+  assign out_events = {out_spend, out_eng_credit, out_refund};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_credit_q <= WB_CREDIT_W'(WB_CREDITS);
-    end else if (wb_spend || wb_eng_credit) begin
-      wb_credit_q <= wb_credit_q - WB_CREDIT_W'(wb_spend) + WB_CREDIT_W'(wb_eng_credit);
+    end else if (wb_spend != wb_eng_credit) begin
+      wb_credit_q <= wb_spend ? wb_credit_q - WB_CREDIT_W'(1) : wb_credit_q + WB_CREDIT_W'(1);
     end
+  end
+
+  // net change of the output credits, looked up so that the counter takes a single add
+  always_comb begin
+    case (out_events)
+      4'b00_01, 4'b00_10, 4'b01_11: out_delta = OUT_CREDIT_W'(1);
+      4'b00_11: out_delta = OUT_CREDIT_W'(2);
+      4'b01_00, 4'b10_01, 4'b10_10: out_delta = '1;
+      4'b10_00: out_delta = ~OUT_CREDIT_W'(1);
+      default: out_delta = '0;
+    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_credit_q <= OUT_CREDIT_W'(OUT_CREDITS);
-    end else if ((out_spend != '0) || out_eng_credit || out_refund) begin
-      out_credit_q <= out_credit_q - OUT_CREDIT_W'(out_spend) + OUT_CREDIT_W'(out_eng_credit)
-          + OUT_CREDIT_W'(out_refund);
+    end else if (out_delta != '0) begin
+      out_credit_q <= out_credit_q + out_delta;
     end
   end
 
   // frame snapshot and gain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_q  <= '0;
-      const_q <= '0;
-      gain_q  <= '0;
+      snap_q <= '0;
+      gain_q <= '0;
     end else if (issue_sof) begin
       snap_q[fc_eng_pix.parity] <= fc_snap[fc_eng_pix.parity];
-      const_q[fc_eng_pix.parity] <= frame_constants(
+      gain_q <= trk_eng_gain;
+    end
+  end
+
+  // the frame constants settle over two cycles, which is still before the first pixel of the
+  // frame can reach stage 0, one cycle behind its odd pixel
+  logic const_pending_q;
+  logic const_parity_q;
+  egb_engine_const_t const_early_q;
+  logic [VAR_W:0] const_floor12_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      const_pending_q <= 1'b0;
+    end else if (issue_sof || const_pending_q) begin
+      const_pending_q <= issue_sof;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_sof) begin
+      const_parity_q <= fc_eng_pix.parity;
+      const_early_q <= frame_constants(
           fc_snap[fc_eng_pix.parity].cfg, fc_snap[fc_eng_pix.parity].seq
       );
-      gain_q <= trk_eng_gain;
+      const_floor12_q <= floor12_wide(fc_snap[fc_eng_pix.parity].cfg);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      const_q <= '0;
+    end else if (const_pending_q) begin
+      const_q[const_parity_q] <= frame_constants_final(const_early_q, const_floor12_q);
     end
   end
 
@@ -371,12 +423,12 @@ module egb_engine
 
   // datapath
   logic [ALPHA_W-1:0] match_chroma_rate_s2;
-  egb_engine_comp_t [SLOTS-1:0] match_update_comp_s8;
-  logic match_update_matched_s8;
-  logic [1:0] match_update_slot_s8;
-  logic [ALPHA_W-1:0] match_update_rate_s8;
-  logic signed [UPD_DIST_W-1:0] match_update_dist_s8;
-  logic [VAR_ERR_W-1:0] match_update_dist2_s8;
+  egb_engine_comp_t [SLOTS-1:0] match_update_comp_s9;
+  logic match_update_matched_s9;
+  logic [1:0] match_update_slot_s9;
+  logic [ALPHA_W-1:0] match_update_rate_s9;
+  logic signed [UPD_DIST_W-1:0] match_update_dist_s9;
+  logic [VAR_ERR_W-1:0] match_update_dist2_s9;
   logic match_top_bg_s8;
   logic match_top_matched_s8;
   logic [1:0] match_top_slot_s8;
@@ -392,8 +444,8 @@ module egb_engine
   logic [CMU_W-1:0] chroma_top_cr_keep_s8;
   logic [CMU_W-1:0] chroma_top_cb_learn_s8;
   logic [CMU_W-1:0] chroma_top_cr_learn_s8;
-  egb_engine_comp_t [SLOTS-1:0] update_sort_comp_s18;
-  egb_pix_model_t sort_top_model_s22;
+  egb_engine_comp_t [SLOTS-1:0] update_sort_comp_s20;
+  egb_pix_model_t sort_top_model_s24;
   logic learn_s0;
 
   assign learn_s0 = beat_s0.odd ? pair_s0.learn_odd : pair_s0.learn_even;
@@ -410,12 +462,12 @@ module egb_engine
       .top_match_count_s0     (pair_s0.count),
       .top_match_gain_s0      (gain_s0),
       .match_chroma_rate_s2   (match_chroma_rate_s2),
-      .match_update_comp_s8   (match_update_comp_s8),
-      .match_update_matched_s8(match_update_matched_s8),
-      .match_update_slot_s8   (match_update_slot_s8),
-      .match_update_rate_s8   (match_update_rate_s8),
-      .match_update_dist_s8   (match_update_dist_s8),
-      .match_update_dist2_s8  (match_update_dist2_s8),
+      .match_update_comp_s9   (match_update_comp_s9),
+      .match_update_matched_s9(match_update_matched_s9),
+      .match_update_slot_s9   (match_update_slot_s9),
+      .match_update_rate_s9   (match_update_rate_s9),
+      .match_update_dist_s9   (match_update_dist_s9),
+      .match_update_dist2_s9  (match_update_dist2_s9),
       .match_top_bg_s8        (match_top_bg_s8),
       .match_top_matched_s8   (match_top_matched_s8),
       .match_top_slot_s8      (match_top_slot_s8),
@@ -587,21 +639,6 @@ module egb_engine
   assign eng_trk_valid  = trk_valid_q;
   assign eng_trk_sample = sample_q;
 
-  egb_engine_update u_update (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .frame_const            (const_q),
-      .top_update_valid_s8    (valid_head_q[MATCH_STAGE]),
-      .top_update_parity_s8   (beat_s8.pix.parity),
-      .match_update_comp_s8   (match_update_comp_s8),
-      .match_update_matched_s8(match_update_matched_s8),
-      .match_update_slot_s8   (match_update_slot_s8),
-      .match_update_rate_s8   (match_update_rate_s8),
-      .match_update_dist_s8   (match_update_dist_s8),
-      .match_update_dist2_s8  (match_update_dist2_s8),
-      .update_sort_comp_s18   (update_sort_comp_s18)
-  );
-
   // beat fields behind the match stage
   logic [LAST_STAGE:OUT_STAGE] valid_tail_q;
   egb_engine_tail_t [PACK_STAGE:OUT_STAGE] tail_q;
@@ -625,43 +662,58 @@ module egb_engine
     end
   end
 
+  egb_engine_update u_update (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .frame_const            (const_q),
+      .top_update_valid_s9    (valid_tail_q[OUT_STAGE]),
+      .top_update_parity_s9   (tail_q[OUT_STAGE].parity),
+      .match_update_comp_s9   (match_update_comp_s9),
+      .match_update_matched_s9(match_update_matched_s9),
+      .match_update_slot_s9   (match_update_slot_s9),
+      .match_update_rate_s9   (match_update_rate_s9),
+      .match_update_dist_s9   (match_update_dist_s9),
+      .match_update_dist2_s9  (match_update_dist2_s9),
+      .update_sort_comp_s20   (update_sort_comp_s20)
+  );
+
   egb_engine_sort u_sort (
       .clk                 (clk),
       .rst_n               (rst_n),
       .frame_const         (const_q),
-      .top_sort_valid_s18  (valid_tail_q[SORT_STAGE]),
-      .top_sort_parity_s18 (tail_q[SORT_STAGE].parity),
-      .update_sort_comp_s18(update_sort_comp_s18),
-      .sort_top_model_s22  (sort_top_model_s22)
+      .top_sort_valid_s20  (valid_tail_q[SORT_STAGE]),
+      .top_sort_parity_s20 (tail_q[SORT_STAGE].parity),
+      .update_sort_comp_s20(update_sort_comp_s20),
+      .sort_top_model_s24  (sort_top_model_s24)
   );
 
-  // stage 23: record assembly
-  egb_pix_model_t model_s22;
-  logic [CMU_W-1:0] cb_s22;
-  logic [CMU_W-1:0] cr_s22;
-  logic [COUNT_W-1:0] count_s22;
+  // stage 25: record assembly
+  egb_pix_model_t model_s24;
+  logic [CMU_W-1:0] cb_s24;
+  logic [CMU_W-1:0] cr_s24;
+  logic [COUNT_W-1:0] count_s24;
   egb_pix_model_t even_model_q;
   logic even_sof_q;
 
 
   always_comb begin
-    model_s22 = sort_top_model_s22;
-    cb_s22 = tail_q[PACK_STAGE].cb;
-    cr_s22 = tail_q[PACK_STAGE].cr;
-    count_s22 = tail_q[PACK_STAGE].count_next;
+    model_s24 = sort_top_model_s24;
+    cb_s24 = tail_q[PACK_STAGE].cb;
+    cr_s24 = tail_q[PACK_STAGE].cr;
+    count_s24 = tail_q[PACK_STAGE].count_next;
     if (tail_q[PACK_STAGE].init) begin
-      model_s22 = '0;
-      model_s22.w0 = WEIGHT_ONE;
-      model_s22.mu0 = MU0_W'(tail_q[PACK_STAGE].luma) << MU0_FRAC;
-      model_s22.var0 = const_q[tail_q[PACK_STAGE].parity].var_init;
-      cb_s22 = CMU_W'(tail_q[PACK_STAGE].sample_cb) << CMU_FRAC;
-      cr_s22 = CMU_W'(tail_q[PACK_STAGE].sample_cr) << CMU_FRAC;
+      model_s24 = '0;
+      model_s24.w0 = WEIGHT_ONE;
+      model_s24.mu0 = MU0_W'(tail_q[PACK_STAGE].luma) << MU0_FRAC;
+      model_s24.var0 = const_q[tail_q[PACK_STAGE].parity].var_init;
+      cb_s24 = CMU_W'(tail_q[PACK_STAGE].sample_cb) << CMU_FRAC;
+      cr_s24 = CMU_W'(tail_q[PACK_STAGE].sample_cr) << CMU_FRAC;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_tail_q[PACK_STAGE] && !tail_q[PACK_STAGE].odd && !tail_q[PACK_STAGE].cut) begin
-      even_model_q <= model_s22;
+      even_model_q <= model_s24;
       even_sof_q   <= tail_q[PACK_STAGE].sof;
     end
   end
@@ -689,10 +741,10 @@ module egb_engine
         wb_rec_q.sof <= tail_q[PACK_STAGE].sof;
       end else begin
         wb_rec_q.sof <= even_sof_q;
-        wb_rec_q.rec.count <= count_s22;
-        wb_rec_q.rec.cb <= cb_s22;
-        wb_rec_q.rec.cr <= cr_s22;
-        wb_rec_q.rec.pix1 <= model_s22;
+        wb_rec_q.rec.count <= count_s24;
+        wb_rec_q.rec.cb <= cb_s24;
+        wb_rec_q.rec.cr <= cr_s24;
+        wb_rec_q.rec.pix1 <= model_s24;
         wb_rec_q.rec.pix0 <= even_model_q;
       end
     end

@@ -31,6 +31,8 @@ module egb_engine_chroma
   localparam int unsigned CSTEP_W = ALPHA_W + CDIFF_W + 1;
   localparam int unsigned RES_SHIFT = CMU_FRAC - RES_MU_FRAC;
   localparam logic [RES_MU_W:0] RES_MU_MAX = {1'b0, {RES_MU_W{1'b1}}};
+  localparam logic signed [SCALED_W-1:0] OFFSET_MIN = -$signed(SCALED_W'(CMU_ZERO));
+  localparam logic signed [SCALED_W-1:0] OFFSET_MAX = $signed(SCALED_W'(CMU_MAX - CMU_ZERO));
 
   logic [6:0] valid_pipe_q;
 
@@ -79,7 +81,7 @@ module egb_engine_chroma
     end
   end
 
-  // stage 2: rounded offsets and dither
+  // stage 2: rounded offsets, partial dither sum
   logic signed [SCALED_W-1:0] cb_scaled_s1;
   logic signed [SCALED_W-1:0] cr_scaled_s1;
 
@@ -102,7 +104,8 @@ module egb_engine_chroma
   logic signed [SCALED_W-1:0] cr_scaled_s2;
   logic [PIX_W-1:0] sample_cb_s2;
   logic [PIX_W-1:0] sample_cr_s2;
-  logic [DITHER_W-1:0] dither_s2;
+  logic [31:0] hash_partial_s2;
+  logic [31:0] hash_seq_s2;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[0]) begin
@@ -115,37 +118,40 @@ module egb_engine_chroma
       cr_scaled_s2 <= cr_scaled_s1;
       sample_cb_s2 <= sample_cb_s1;
       sample_cr_s2 <= sample_cr_s1;
-      dither_s2 <= DITHER_W'((hash_pair_s1 + hash_line_s1 + hash_seq_s1) >> (32 - DITHER_W));
+      hash_partial_s2 <= hash_pair_s1 + hash_line_s1;
+      hash_seq_s2 <= hash_seq_s1;
     end
   end
 
-  // stage 3: rescaled means about the chroma zero
-  logic signed [SCALED_W:0] cb_sum_s2;
-  logic signed [SCALED_W:0] cr_sum_s2;
+  // stage 3: rescaled means about the chroma zero, full dither sum
+  logic [CMU_W-1:0] cb_sum_s2;
+  logic [CMU_W-1:0] cr_sum_s2;
   logic [CMU_W-1:0] cb_mean_s2;
   logic [CMU_W-1:0] cr_mean_s2;
 
-  assign cb_sum_s2 = (SCALED_W + 1)'(cb_scaled_s2) + $signed((SCALED_W + 1)'(CMU_ZERO));
-  assign cr_sum_s2 = (SCALED_W + 1)'(cr_scaled_s2) + $signed((SCALED_W + 1)'(CMU_ZERO));
+  // the clamp compares the offset against the range around the zero, so it runs beside the
+  // add instead of after it
+  assign cb_sum_s2 = CMU_W'(cb_scaled_s2) + CMU_ZERO;
+  assign cr_sum_s2 = CMU_W'(cr_scaled_s2) + CMU_ZERO;
 
   always_comb begin
     if (gain_one_s2) begin
       cb_mean_s2 = cb_raw_s2;
-    end else if (cb_sum_s2 < 0) begin
+    end else if (cb_scaled_s2 < OFFSET_MIN) begin
       cb_mean_s2 = '0;
-    end else if (cb_sum_s2 > $signed((SCALED_W + 1)'(CMU_MAX))) begin
+    end else if (cb_scaled_s2 > OFFSET_MAX) begin
       cb_mean_s2 = CMU_MAX;
     end else begin
-      cb_mean_s2 = cb_sum_s2[CMU_W-1:0];
+      cb_mean_s2 = cb_sum_s2;
     end
     if (gain_one_s2) begin
       cr_mean_s2 = cr_raw_s2;
-    end else if (cr_sum_s2 < 0) begin
+    end else if (cr_scaled_s2 < OFFSET_MIN) begin
       cr_mean_s2 = '0;
-    end else if (cr_sum_s2 > $signed((SCALED_W + 1)'(CMU_MAX))) begin
+    end else if (cr_scaled_s2 > OFFSET_MAX) begin
       cr_mean_s2 = CMU_MAX;
     end else begin
-      cr_mean_s2 = cr_sum_s2[CMU_W-1:0];
+      cr_mean_s2 = cr_sum_s2;
     end
   end
 
@@ -166,26 +172,24 @@ module egb_engine_chroma
       cr_mean_s3 <= cr_mean_s2;
       sample_cb_s3 <= sample_cb_s2;
       sample_cr_s3 <= sample_cr_s2;
-      dither_s3 <= dither_s2;
+      dither_s3 <= DITHER_W'((hash_partial_s2 + hash_seq_s2) >> (32 - DITHER_W));
       rate_s3 <= match_chroma_rate_s2;
     end
   end
 
-  // stage 4: distances and result means
-  logic [RES_MU_W-1:0] cb_result_s3;
-  logic [RES_MU_W-1:0] cr_result_s3;
+  // stage 4: distances and rounded result means
+  logic [RES_MU_W:0] cb_round_s3;
+  logic [RES_MU_W:0] cr_round_s3;
 
   always_comb begin
     logic [RES_MU_W:0] quotient;
     logic round_up;
     quotient = (RES_MU_W + 1)'(cb_mean_s3 >> RES_SHIFT);
     round_up = cb_mean_s3[RES_SHIFT-1] && ((|cb_mean_s3[RES_SHIFT-2:0]) || quotient[0]);
-    quotient = quotient + (RES_MU_W + 1)'(round_up);
-    cb_result_s3 = (quotient > RES_MU_MAX) ? RES_MU_MAX[RES_MU_W-1:0] : quotient[RES_MU_W-1:0];
+    cb_round_s3 = quotient + (RES_MU_W + 1)'(round_up);
     quotient = (RES_MU_W + 1)'(cr_mean_s3 >> RES_SHIFT);
     round_up = cr_mean_s3[RES_SHIFT-1] && ((|cr_mean_s3[RES_SHIFT-2:0]) || quotient[0]);
-    quotient = quotient + (RES_MU_W + 1)'(round_up);
-    cr_result_s3 = (quotient > RES_MU_MAX) ? RES_MU_MAX[RES_MU_W-1:0] : quotient[RES_MU_W-1:0];
+    cr_round_s3 = quotient + (RES_MU_W + 1)'(round_up);
   end
 
   logic parity_s4;
@@ -196,8 +200,8 @@ module egb_engine_chroma
   logic signed [CDIFF_W-1:0] cr_diff_s4;
   logic [DITHER_W-1:0] dither_s4;
   logic [ALPHA_W-1:0] rate_s4;
-  logic [RES_MU_W-1:0] cb_result_s4;
-  logic [RES_MU_W-1:0] cr_result_s4;
+  logic [RES_MU_W:0] cb_round_s4;
+  logic [RES_MU_W:0] cr_round_s4;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[2]) begin
@@ -209,12 +213,12 @@ module egb_engine_chroma
       cr_diff_s4 <= $signed({1'b0, CMU_W'(sample_cr_s3) << CMU_FRAC}) - $signed({1'b0, cr_mean_s3});
       dither_s4 <= dither_s3;
       rate_s4 <= rate_s3;
-      cb_result_s4 <= cb_result_s3;
-      cr_result_s4 <= cr_result_s3;
+      cb_round_s4 <= cb_round_s3;
+      cr_round_s4 <= cr_round_s3;
     end
   end
 
-  // stage 5: squares and rate products
+  // stage 5: squares and rate products, saturated result means
   logic parity_s5;
   logic pad_s5;
   logic [CMU_W-1:0] cb_mean_s5;
@@ -238,8 +242,10 @@ module egb_engine_chroma
       cb_step_s5 <= CSTEP_W'(cb_diff_s4) * $signed({1'b0, rate_s4});
       cr_step_s5 <= CSTEP_W'(cr_diff_s4) * $signed({1'b0, rate_s4});
       dither_s5 <= dither_s4;
-      cb_result_s5 <= cb_result_s4;
-      cr_result_s5 <= cr_result_s4;
+      cb_result_s5 <= (cb_round_s4 > RES_MU_MAX) ? RES_MU_MAX[RES_MU_W-1:0]
+          : cb_round_s4[RES_MU_W-1:0];
+      cr_result_s5 <= (cr_round_s4 > RES_MU_MAX) ? RES_MU_MAX[RES_MU_W-1:0]
+          : cr_round_s4[RES_MU_W-1:0];
     end
   end
 

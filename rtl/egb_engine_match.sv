@@ -13,12 +13,12 @@ module egb_engine_match
     input  logic              [   COUNT_W-1:0] top_match_count_s0,
     input  logic              [    GAIN_W-1:0] top_match_gain_s0,
     output logic              [   ALPHA_W-1:0] match_chroma_rate_s2,
-    output egb_engine_comp_t  [     SLOTS-1:0] match_update_comp_s8,
-    output logic                               match_update_matched_s8,
-    output logic              [           1:0] match_update_slot_s8,
-    output logic              [   ALPHA_W-1:0] match_update_rate_s8,
-    output logic signed       [UPD_DIST_W-1:0] match_update_dist_s8,
-    output logic              [ VAR_ERR_W-1:0] match_update_dist2_s8,
+    output egb_engine_comp_t  [     SLOTS-1:0] match_update_comp_s9,
+    output logic                               match_update_matched_s9,
+    output logic              [           1:0] match_update_slot_s9,
+    output logic              [   ALPHA_W-1:0] match_update_rate_s9,
+    output logic signed       [UPD_DIST_W-1:0] match_update_dist_s9,
+    output logic              [ VAR_ERR_W-1:0] match_update_dist2_s9,
     output logic                               match_top_bg_s8,
     output logic                               match_top_matched_s8,
     output logic              [           1:0] match_top_slot_s8,
@@ -36,7 +36,7 @@ module egb_engine_match
   localparam logic [RES_MU_W:0] RES_MU_MAX = {1'b0, {RES_MU_W{1'b1}}};
   localparam logic [PIX_W:0] TRK_MU_MAX = {1'b0, PIX_MAX};
 
-  logic [6:0] valid_pipe_q;
+  logic [7:0] valid_pipe_q;
 
   // stage 1: unpack, gain products, fast-rate lookup
   logic [SLOTS-1:0][MU_W-1:0] mu_raw_s0;
@@ -74,7 +74,7 @@ module egb_engine_match
     if (!rst_n) begin
       valid_pipe_q <= '0;
     end else begin
-      valid_pipe_q <= {valid_pipe_q[5:0], top_match_valid_s0};
+      valid_pipe_q <= {valid_pipe_q[6:0], top_match_valid_s0};
     end
   end
 
@@ -107,16 +107,19 @@ module egb_engine_match
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [SCALED_W-1:0] quotient;
       logic round_up;
+      logic saturate;
       quotient = mu_prod_s1[slot][GAIN_PROD_W-1:GAIN_FRAC];
       round_up = mu_prod_s1[slot][GAIN_FRAC-1]
           && ((|mu_prod_s1[slot][GAIN_FRAC-2:0]) || quotient[0]);
-      quotient = quotient + SCALED_W'(round_up);
+      // the overflow is taken from the quotient before rounding, so the increment only feeds
+      // the mux and no compare follows it in this stage
+      saturate = (|quotient[SCALED_W-1:MU_W]) || ((&quotient[MU_W-1:0]) && round_up);
       if (gain_one_s1) begin
         mu_scaled_s1[slot] = mu_raw_s1[slot];
-      end else if (|quotient[SCALED_W-1:MU_W]) begin
+      end else if (saturate) begin
         mu_scaled_s1[slot] = MU_MAX;
       end else begin
-        mu_scaled_s1[slot] = quotient[MU_W-1:0];
+        mu_scaled_s1[slot] = quotient[MU_W-1:0] + MU_W'(round_up);
       end
     end
   end
@@ -151,9 +154,9 @@ module egb_engine_match
 
   assign match_chroma_rate_s2 = rate_s2;
 
-  // stage 3: distances and result means
-  logic [SLOTS-1:0][RES_MU_W-1:0] mu_result_s2;
-  logic [PIX_W-1:0] trk_mu0_s2;
+  // stage 3: distances and rounded result means
+  logic [SLOTS-1:0][RES_MU_W:0] mu_round_s2;
+  logic [PIX_W:0] trk_round_s2;
   logic [MU_W-1:0] sample_s2;
 
   assign sample_s2 = MU_W'(luma_s2) << MU_FRAC;
@@ -164,18 +167,16 @@ module egb_engine_match
       logic round_up;
       quotient = (RES_MU_W + 1)'(mu_s2[slot] >> RES_SHIFT);
       round_up = mu_s2[slot][RES_SHIFT-1] && ((|mu_s2[slot][RES_SHIFT-2:0]) || quotient[0]);
-      quotient = quotient + (RES_MU_W + 1)'(round_up);
-      mu_result_s2[slot] = (quotient > RES_MU_MAX) ? RES_MU_MAX[RES_MU_W-1:0] : quotient[RES_MU_W-1:0];
+      mu_round_s2[slot] = quotient + (RES_MU_W + 1)'(round_up);
     end
   end
 
   always_comb begin
     logic [PIX_W:0] quotient;
     logic round_up;
-    quotient   = (PIX_W + 1)'(mu_s2[0] >> MU_FRAC);
-    round_up   = mu_s2[0][MU_FRAC-1] && ((|mu_s2[0][MU_FRAC-2:0]) || quotient[0]);
-    quotient   = quotient + (PIX_W + 1)'(round_up);
-    trk_mu0_s2 = (quotient > TRK_MU_MAX) ? PIX_MAX : quotient[PIX_W-1:0];
+    quotient = (PIX_W + 1)'(mu_s2[0] >> MU_FRAC);
+    round_up = mu_s2[0][MU_FRAC-1] && ((|mu_s2[0][MU_FRAC-2:0]) || quotient[0]);
+    trk_round_s2 = quotient + (PIX_W + 1)'(round_up);
   end
 
   logic parity_s3;
@@ -189,8 +190,8 @@ module egb_engine_match
   logic w0_stable_s3;
   logic [ALPHA_W-1:0] rate_s3;
   logic signed [SLOTS-1:0][DIST_W-1:0] dist_s3;
-  logic [SLOTS-1:0][RES_MU_W-1:0] mu_result_s3;
-  logic [PIX_W-1:0] trk_mu0_s3;
+  logic [SLOTS-1:0][RES_MU_W:0] mu_round_s3;
+  logic [PIX_W:0] trk_round_s3;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[1]) begin
@@ -207,12 +208,12 @@ module egb_engine_match
       for (int slot = 0; slot < SLOTS; slot++) begin
         dist_s3[slot] <= $signed({1'b0, sample_s2}) - $signed({1'b0, mu_s2[slot]});
       end
-      mu_result_s3 <= mu_result_s2;
-      trk_mu0_s3   <= trk_mu0_s2;
+      mu_round_s3  <= mu_round_s2;
+      trk_round_s3 <= trk_round_s2;
     end
   end
 
-  // stage 4: squared distances
+  // stage 4: squared distances, saturated result means
   logic learn_s4;
   logic parity_s4;
   logic [MU_W-1:0] sample_s4;
@@ -244,8 +245,11 @@ module egb_engine_match
       for (int slot = 0; slot < SLOTS; slot++) begin
         dist2_s4[slot] <= DIST2_W'($signed(dist_s3[slot])) * DIST2_W'($signed(dist_s3[slot]));
       end
-      mu_result_s4 <= mu_result_s3;
-      trk_mu0_s4   <= trk_mu0_s3;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        mu_result_s4[slot] <= (mu_round_s3[slot] > RES_MU_MAX) ? RES_MU_MAX[RES_MU_W-1:0]
+            : mu_round_s3[slot][RES_MU_W-1:0];
+      end
+      trk_mu0_s4 <= (trk_round_s3 > TRK_MU_MAX) ? PIX_MAX : trk_round_s3[PIX_W-1:0];
     end
   end
 
@@ -287,7 +291,7 @@ module egb_engine_match
     end
   end
 
-  // stage 6: first match in stored order
+  // stage 6: first match in stored order, rounded confidence
   logic [1:0] slot_s5;
 
   always_comb begin
@@ -334,6 +338,17 @@ module egb_engine_match
     endcase
   end
 
+  logic [CONF_W:0] confidence_round_s5;
+
+  always_comb begin
+    logic [CONF_W:0] quotient;
+    logic round_up;
+    quotient = (CONF_W + 1)'(weight_m_s5 >> (WEIGHT_W - CONF_W));
+    round_up = weight_m_s5[WEIGHT_W-CONF_W-1]
+        && ((|weight_m_s5[WEIGHT_W-CONF_W-2:0]) || quotient[0]);
+    confidence_round_s5 = quotient + (CONF_W + 1)'(round_up);
+  end
+
   logic learn_s6;
   logic parity_s6;
   logic [MU_W-1:0] sample_s6;
@@ -348,7 +363,7 @@ module egb_engine_match
   logic bg_s6;
   logic signed [UPD_DIST_W-1:0] dist_m_s6;
   logic [DIST2_W-1:0] dist2_m_s6;
-  logic [WEIGHT_W-1:0] weight_m_s6;
+  logic [CONF_W:0] confidence_round_s6;
   logic [RES_MU_W-1:0] mu_rank0_s6;
   logic [RES_MU_W-1:0] mu_match_s6;
   logic [PIX_W-1:0] trk_mu0_s6;
@@ -371,16 +386,15 @@ module egb_engine_match
       bg_s6 <= (|hit_s5) && ahead_below_m_s5;
       dist_m_s6 <= dist_m_s5;
       dist2_m_s6 <= dist2_m_s5;
-      weight_m_s6 <= weight_m_s5;
+      confidence_round_s6 <= confidence_round_s5;
       mu_rank0_s6 <= mu_result_s5[0];
       mu_match_s6 <= mu_result_m_s5;
       trk_mu0_s6 <= trk_mu0_s5;
     end
   end
 
-  // stage 7: weight products, narrowed squared distance, confidence
+  // stage 7: weight products, narrowed squared distance, saturated confidence
   logic [DIST2_W-VAR_ERR_SHIFT:0] dist2_narrow_s6;
-  logic [CONF_W:0] confidence_s6;
 
   always_comb begin
     logic round_up;
@@ -388,14 +402,6 @@ module egb_engine_match
     round_up = dist2_m_s6[VAR_ERR_SHIFT-1]
         && ((|dist2_m_s6[VAR_ERR_SHIFT-2:0]) || dist2_narrow_s6[0]);
     dist2_narrow_s6 = dist2_narrow_s6 + (DIST2_W - VAR_ERR_SHIFT + 1)'(round_up);
-  end
-
-  always_comb begin
-    logic round_up;
-    confidence_s6 = (CONF_W + 1)'(weight_m_s6 >> (WEIGHT_W - CONF_W));
-    round_up = weight_m_s6[WEIGHT_W-CONF_W-1]
-        && ((|weight_m_s6[WEIGHT_W-CONF_W-2:0]) || confidence_s6[0]);
-    confidence_s6 = confidence_s6 + (CONF_W + 1)'(round_up);
   end
 
   logic learn_s7;
@@ -437,10 +443,10 @@ module egb_engine_match
       dist2_m_s7 <= VAR_ERR_W'(dist2_narrow_s6);
       if (!matched_s6) begin
         confidence_s7 <= '0;
-      end else if (confidence_s6[CONF_W]) begin
+      end else if (confidence_round_s6[CONF_W]) begin
         confidence_s7 <= '1;
       end else begin
-        confidence_s7 <= confidence_s6[CONF_W-1:0];
+        confidence_s7 <= confidence_round_s6[CONF_W-1:0];
       end
       mu_rank0_s7 <= mu_rank0_s6;
       mu_match_s7 <= matched_s6 ? mu_match_s6 : mu_rank0_s6;
@@ -448,54 +454,94 @@ module egb_engine_match
     end
   end
 
-  // stage 8: updated weights and replacement
-  logic [SLOTS-1:0][WEIGHT_W-1:0] weight_new_s7;
-
+  // stage 8: rounded weight steps
+  logic [SLOTS-1:0][WEIGHT_W-1:0] weight_step_s7;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [WEIGHT_W-1:0] step;
       logic round_up;
-      logic toward_one;
       step = weight_prod_s7[slot][WPROD_W-1:RATE_FRAC];
       round_up = weight_prod_s7[slot][RATE_FRAC-1]
           && ((|weight_prod_s7[slot][RATE_FRAC-2:0]) || step[0]);
-      toward_one = matched_s7 && (slot_s7 == 2'(slot));
-      if (toward_one) begin
-        weight_new_s7[slot] = weight_s7[slot] + step + WEIGHT_W'(round_up);
-      end else begin
-        weight_new_s7[slot] = weight_s7[slot] - step - WEIGHT_W'(round_up);
-      end
-    end
-    if (learn_s7 && !matched_s7) begin
-      weight_new_s7[2] = (frame_const[parity_s7].init_weight == '0) ? WEIGHT_W'(1) : frame_const[parity_s7].init_weight;
+      weight_step_s7[slot] = step + WEIGHT_W'(round_up);
     end
   end
 
+  logic learn_s8;
+  logic parity_s8;
+  logic [MU_W-1:0] sample_s8;
+  logic [SLOTS-1:0][MU_W-1:0] mu_s8;
+  logic [SLOTS-1:0][VAR_W-1:0] var_s8;
+  logic [SLOTS-1:0][WEIGHT_W-1:0] weight_s8;
+  logic [SLOTS-1:0][WEIGHT_W-1:0] weight_step_s8;
+  logic [ALPHA_W-1:0] rate_s8;
+  logic matched_s8;
+  logic [1:0] slot_s8;
+  logic signed [UPD_DIST_W-1:0] dist_m_s8;
+  logic [VAR_ERR_W-1:0] dist2_m_s8;
+
   always_ff @(posedge clk) begin
     if (valid_pipe_q[6]) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        match_update_comp_s8[slot].weight <= weight_new_s7[slot];
-        match_update_comp_s8[slot].mu <= mu_s7[slot];
-        match_update_comp_s8[slot].variance <= var_s7[slot];
-      end
-      if (learn_s7 && !matched_s7) begin
-        match_update_comp_s8[2].mu <= sample_s7;
-        match_update_comp_s8[2].variance <= frame_const[parity_s7].var_init;
-      end
-      match_update_matched_s8 <= matched_s7;
-      match_update_slot_s8 <= slot_s7;
-      match_update_rate_s8 <= rate_s7;
-      match_update_dist_s8 <= dist_m_s7;
-      match_update_dist2_s8 <= dist2_m_s7;
+      learn_s8 <= learn_s7;
+      parity_s8 <= parity_s7;
+      sample_s8 <= sample_s7;
+      mu_s8 <= mu_s7;
+      var_s8 <= var_s7;
+      weight_s8 <= weight_s7;
+      weight_step_s8 <= weight_step_s7;
+      rate_s8 <= rate_s7;
+      matched_s8 <= matched_s7;
+      slot_s8 <= slot_s7;
+      dist_m_s8 <= dist_m_s7;
+      dist2_m_s8 <= dist2_m_s7;
       match_top_bg_s8 <= bg_s7;
-      match_top_matched_s8 <= matched_s7;
-      match_top_slot_s8 <= slot_s7;
       match_top_mu_rank0_s8 <= mu_rank0_s7;
       match_top_mu_match_s8 <= mu_match_s7;
       match_top_confidence_s8 <= confidence_s7;
       match_top_trk_mu0_s8 <= trk_mu0_s7;
       match_top_w0_stable_s8 <= w0_stable_s7;
+    end
+  end
+
+  assign match_top_matched_s8 = matched_s8;
+  assign match_top_slot_s8 = slot_s8;
+
+  // stage 9: updated weights and replacement
+  logic [SLOTS-1:0][WEIGHT_W-1:0] weight_new_s8;
+  logic replace_s8;
+
+  assign replace_s8 = learn_s8 && !matched_s8;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (matched_s8 && (slot_s8 == 2'(slot))) begin
+        weight_new_s8[slot] = weight_s8[slot] + weight_step_s8[slot];
+      end else begin
+        weight_new_s8[slot] = weight_s8[slot] - weight_step_s8[slot];
+      end
+    end
+    if (replace_s8) begin
+      weight_new_s8[2] = (frame_const[parity_s8].init_weight == '0) ? WEIGHT_W'(1) : frame_const[parity_s8].init_weight;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe_q[7]) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        match_update_comp_s9[slot].weight <= weight_new_s8[slot];
+        match_update_comp_s9[slot].mu <= mu_s8[slot];
+        match_update_comp_s9[slot].variance <= var_s8[slot];
+      end
+      if (replace_s8) begin
+        match_update_comp_s9[2].mu <= sample_s8;
+        match_update_comp_s9[2].variance <= frame_const[parity_s8].var_init;
+      end
+      match_update_matched_s9 <= matched_s8;
+      match_update_slot_s9 <= slot_s8;
+      match_update_rate_s9 <= rate_s8;
+      match_update_dist_s9 <= dist_m_s8;
+      match_update_dist2_s9 <= dist2_m_s8;
     end
   end
 

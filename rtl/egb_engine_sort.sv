@@ -5,10 +5,10 @@ module egb_engine_sort
     input  logic                          clk,
     input  logic                          rst_n,
     input  egb_engine_const_t [      1:0] frame_const,
-    input  logic                          top_sort_valid_s18,
-    input  logic                          top_sort_parity_s18,
-    input  egb_engine_comp_t  [SLOTS-1:0] update_sort_comp_s18,
-    output egb_pix_model_t                sort_top_model_s22
+    input  logic                          top_sort_valid_s20,
+    input  logic                          top_sort_parity_s20,
+    input  egb_engine_comp_t  [SLOTS-1:0] update_sort_comp_s20,
+    output egb_pix_model_t                sort_top_model_s24
 );
 
   localparam int unsigned SQUARE_W = 2 * WEIGHT_W;
@@ -23,13 +23,13 @@ module egb_engine_sort
     if (!rst_n) begin
       valid_pipe_q <= '0;
     end else begin
-      valid_pipe_q <= {valid_pipe_q[1:0], top_sort_valid_s18};
+      valid_pipe_q <= {valid_pipe_q[1:0], top_sort_valid_s20};
     end
   end
 
-  // stage 19: squared weights, demoted candidates
-  logic [SLOTS-1:0][ MU12_W:0] mu12_s18;
-  logic [SLOTS-1:0][VAR12_W:0] var12_s18;
+  // stage 21: squared weights, demoted candidates
+  logic [SLOTS-1:0][ MU12_W:0] mu12_s20;
+  logic [SLOTS-1:0][VAR12_W:0] var12_s20;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -37,8 +37,8 @@ module egb_engine_sort
       logic [VAR12_W:0] var_quotient;
       logic [ MU_W-1:0] mu_value;
       logic [VAR_W-1:0] var_value;
-      mu_value = update_sort_comp_s18[slot].mu;
-      var_value = update_sort_comp_s18[slot].variance;
+      mu_value = update_sort_comp_s20[slot].mu;
+      var_value = update_sort_comp_s20[slot].variance;
       mu_quotient = (MU12_W + 1)'(mu_value >> MU12_SHIFT);
       if (mu_value[MU12_SHIFT-1] && ((|mu_value[MU12_SHIFT-2:0]) || mu_quotient[0])) begin
         mu_quotient = mu_quotient + 1'b1;
@@ -47,64 +47,64 @@ module egb_engine_sort
       if (var_value[VAR12_SHIFT-1] && ((|var_value[VAR12_SHIFT-2:0]) || var_quotient[0])) begin
         var_quotient = var_quotient + 1'b1;
       end
-      mu12_s18[slot]  = mu_quotient;
-      var12_s18[slot] = var_quotient;
+      mu12_s20[slot]  = mu_quotient;
+      var12_s20[slot] = var_quotient;
     end
   end
 
-  logic parity_s19;
-  egb_engine_comp_t [SLOTS-1:0] comp_s19;
-  logic [SLOTS-1:0][SQUARE_W-1:0] square_s19;
-  logic [SLOTS-1:0][MU12_W:0] mu12_s19;
-  logic [SLOTS-1:0][VAR12_W:0] var12_s19;
+  logic parity_s21;
+  egb_engine_comp_t [SLOTS-1:0] comp_s21;
+  logic [SLOTS-1:0][SQUARE_W-1:0] square_s21;
+  logic [SLOTS-1:0][MU12_W:0] mu12_s21;
+  logic [SLOTS-1:0][VAR12_W:0] var12_s21;
 
   always_ff @(posedge clk) begin
-    if (top_sort_valid_s18) begin
-      parity_s19 <= top_sort_parity_s18;
-      comp_s19   <= update_sort_comp_s18;
+    if (top_sort_valid_s20) begin
+      parity_s21 <= top_sort_parity_s20;
+      comp_s21   <= update_sort_comp_s20;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        square_s19[slot] <= SQUARE_W'(update_sort_comp_s18[slot].weight)
-            * SQUARE_W'(update_sort_comp_s18[slot].weight);
+        square_s21[slot] <= SQUARE_W'(update_sort_comp_s20[slot].weight)
+            * SQUARE_W'(update_sort_comp_s20[slot].weight);
       end
-      mu12_s19  <= mu12_s18;
-      var12_s19 <= var12_s18;
+      mu12_s21  <= mu12_s20;
+      var12_s21 <= var12_s20;
     end
   end
 
-  // stage 20: cross products, slot 1 and 2 ceiling
-  logic [VAR12_W-1:0] var12_ceil_s19;
+  // stage 22: cross products, slot 1 and 2 ceiling
+  logic [VAR12_W-1:0] var12_ceil_s21;
 
-  assign var12_ceil_s19 = frame_const[parity_s19].var12_ceil;
+  assign var12_ceil_s21 = frame_const[parity_s21].var12_ceil;
 
-  logic parity_s20;
-  egb_engine_comp_t [SLOTS-1:0] comp_s20;
-  logic [SLOTS-1:0][SLOTS-1:0][KEY_W-1:0] key_s20;
-  logic [SLOTS-1:0][MU12_W-1:0] mu12_s20;
-  logic [SLOTS-1:0][VAR12_W-1:0] var12_s20;
+  logic parity_s22;
+  egb_engine_comp_t [SLOTS-1:0] comp_s22;
+  logic [SLOTS-1:0][SLOTS-1:0][KEY_W-1:0] key_s22;
+  logic [SLOTS-1:0][MU12_W-1:0] mu12_s22;
+  logic [SLOTS-1:0][VAR12_W-1:0] var12_s22;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[0]) begin
-      parity_s20 <= parity_s19;
-      comp_s20   <= comp_s19;
+      parity_s22 <= parity_s21;
+      comp_s22   <= comp_s21;
       for (int slot = 0; slot < SLOTS; slot++) begin
         for (int other = 0; other < SLOTS; other++) begin
-          key_s20[slot][other] <= KEY_W'(square_s19[slot]) * KEY_W'(comp_s19[other].variance);
+          key_s22[slot][other] <= KEY_W'(square_s21[slot]) * KEY_W'(comp_s21[other].variance);
         end
-        mu12_s20[slot] <= (mu12_s19[slot] > MU12_MAX) ? MU12_MAX[MU12_W-1:0] : mu12_s19[slot][MU12_W-1:0];
-        if (var12_s19[slot] > (VAR12_W + 1)'(var12_ceil_s19)) begin
-          var12_s20[slot] <= var12_ceil_s19;
+        mu12_s22[slot] <= (mu12_s21[slot] > MU12_MAX) ? MU12_MAX[MU12_W-1:0] : mu12_s21[slot][MU12_W-1:0];
+        if (var12_s21[slot] > (VAR12_W + 1)'(var12_ceil_s21)) begin
+          var12_s22[slot] <= var12_ceil_s21;
         end else begin
-          var12_s20[slot] <= var12_s19[slot][VAR12_W-1:0];
+          var12_s22[slot] <= var12_s21[slot][VAR12_W-1:0];
         end
       end
     end
   end
 
-  // stage 21: pairwise order, slot 1 and 2 floor
-  logic [VAR12_W-1:0] var12_floor_s20;
-  logic [2:0] ahead_s20;
+  // stage 23: pairwise order, slot 1 and 2 floor
+  logic [VAR12_W-1:0] var12_floor_s22;
+  logic [2:0] ahead_s22;
 
-  assign var12_floor_s20 = frame_const[parity_s20].var12_floor;
+  assign var12_floor_s22 = frame_const[parity_s22].var12_floor;
 
   // slot 1 over 0, slot 2 over 0, slot 2 over 1
   always_comb begin
@@ -113,61 +113,61 @@ module egb_engine_sort
       int high;
       low  = (pair == 2) ? 1 : 0;
       high = (pair == 0) ? 1 : 2;
-      if (comp_s20[high].weight == '0) begin
-        ahead_s20[pair] = 1'b0;
-      end else if (comp_s20[low].weight == '0) begin
-        ahead_s20[pair] = 1'b1;
+      if (comp_s22[high].weight == '0) begin
+        ahead_s22[pair] = 1'b0;
+      end else if (comp_s22[low].weight == '0) begin
+        ahead_s22[pair] = 1'b1;
       end else begin
-        ahead_s20[pair] = key_s20[high][low] > key_s20[low][high];
+        ahead_s22[pair] = key_s22[high][low] > key_s22[low][high];
       end
     end
   end
 
-  logic [2:0] ahead_s21;
-  egb_engine_comp_t [SLOTS-1:0] comp_s21;
-  logic [SLOTS-1:0][MU12_W-1:0] mu12_s21;
-  logic [SLOTS-1:0][VAR12_W-1:0] var12_s21;
+  logic [2:0] ahead_s23;
+  egb_engine_comp_t [SLOTS-1:0] comp_s23;
+  logic [SLOTS-1:0][MU12_W-1:0] mu12_s23;
+  logic [SLOTS-1:0][VAR12_W-1:0] var12_s23;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[1]) begin
-      ahead_s21 <= ahead_s20;
-      comp_s21  <= comp_s20;
-      mu12_s21  <= mu12_s20;
+      ahead_s23 <= ahead_s22;
+      comp_s23  <= comp_s22;
+      mu12_s23  <= mu12_s22;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (var12_s20[slot] < var12_floor_s20) begin
-          var12_s21[slot] <= var12_floor_s20;
+        if (var12_s22[slot] < var12_floor_s22) begin
+          var12_s23[slot] <= var12_floor_s22;
         end else begin
-          var12_s21[slot] <= var12_s20[slot];
+          var12_s23[slot] <= var12_s22[slot];
         end
       end
     end
   end
 
-  // stage 22: ranks and packing
-  logic [SLOTS-1:0][1:0] rank_s21;
-  egb_pix_model_t model_s21;
+  // stage 24: ranks and packing
+  logic [SLOTS-1:0][1:0] rank_s23;
+  egb_pix_model_t model_s23;
 
-  assign rank_s21[0] = 2'(ahead_s21[0]) + 2'(ahead_s21[1]);
-  assign rank_s21[1] = 2'(!ahead_s21[0]) + 2'(ahead_s21[2]);
-  assign rank_s21[2] = 2'(!ahead_s21[1]) + 2'(!ahead_s21[2]);
+  assign rank_s23[0] = 2'(ahead_s23[0]) + 2'(ahead_s23[1]);
+  assign rank_s23[1] = 2'(!ahead_s23[0]) + 2'(ahead_s23[2]);
+  assign rank_s23[2] = 2'(!ahead_s23[1]) + 2'(!ahead_s23[2]);
 
   always_comb begin
-    model_s21 = '0;
+    model_s23 = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      case (rank_s21[slot])
+      case (rank_s23[slot])
         2'd0: begin
-          model_s21.w0   = comp_s21[slot].weight;
-          model_s21.mu0  = comp_s21[slot].mu;
-          model_s21.var0 = comp_s21[slot].variance;
+          model_s23.w0   = comp_s23[slot].weight;
+          model_s23.mu0  = comp_s23[slot].mu;
+          model_s23.var0 = comp_s23[slot].variance;
         end
         2'd1: begin
-          model_s21.w1   = comp_s21[slot].weight;
-          model_s21.mu1  = mu12_s21[slot];
-          model_s21.var1 = var12_s21[slot];
+          model_s23.w1   = comp_s23[slot].weight;
+          model_s23.mu1  = mu12_s23[slot];
+          model_s23.var1 = var12_s23[slot];
         end
         default: begin
-          model_s21.mu2  = mu12_s21[slot];
-          model_s21.var2 = var12_s21[slot];
+          model_s23.mu2  = mu12_s23[slot];
+          model_s23.var2 = var12_s23[slot];
         end
       endcase
     end
@@ -175,7 +175,7 @@ module egb_engine_sort
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[2]) begin
-      sort_top_model_s22 <= model_s21;
+      sort_top_model_s24 <= model_s23;
     end
   end
 

@@ -428,10 +428,10 @@ tracker sample of the previous frame has left the engine.
    * - result and tracker sample of the odd pixel
      - 11
    * - record of the pair
-     - 25
+     - 27
 
 A cut marker's result and sample follow 10 cycles after it is taken, and its
-record 24 cycles after. At one pixel per clock, with every credit returned in
-the cycle its output leaves, the engine holds at most 12 output credits and 13
+record 26 cycles after. At one pixel per clock, with every credit returned in
+the cycle its output leaves, the engine holds at most 12 output credits and 14
 writeback credits, so the defaults (``OUT_CREDITS`` = 64, ``WB_CREDITS`` =
 128) leave the rest to the consumers' own return latency.

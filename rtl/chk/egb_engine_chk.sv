@@ -28,7 +28,14 @@ module egb_engine_chk
     input logic              [OUT_CREDIT_W-1:0] out_credit_q,
     input logic                                 wb_spend,
     input logic              [             1:0] out_spend,
-    input egb_engine_const_t [             1:0] const_q
+    input egb_engine_const_t [             1:0] const_q,
+    input logic                                 const_pending_q,
+    input logic                                 const_parity_q,
+    input logic                                 valid_s0,
+    // only the parity of the stage 0 beat is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input egb_engine_beat_t                     beat_s0
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned KEY_W = 2 * WEIGHT_W + VAR_W + 1;
@@ -171,6 +178,11 @@ module egb_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_eng_valid && fc_eng_ready && fc_eng_pix.sof |-> trk_eng_ready)
   else $error("frame issued while the tracker is busy");
+
+  // frame constants are written one cycle after the first pixel of their frame is issued
+  assert property (@(posedge clk) disable iff (!rst_n)
+      const_pending_q |-> !(valid_s0 && (beat_s0.pix.parity == const_parity_q)))
+  else $error("beat reached stage 0 before the constants of its frame");
 
   // the frame controller delivers pixels in pairs
   assert property (@(posedge clk) disable iff (!rst_n)
