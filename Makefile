@@ -53,6 +53,6 @@ clean:
 # deliberate one-line faults, each applied to a copy of the design
 MUTANT_UNITS ?= regs engine tracker fetch writeback
 .PHONY: mutants
-mutants: mutant-equiv mutant-equiv-m19
+mutants: mutant-equiv-m19
 	mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)

@@ -194,8 +194,8 @@ Pipelines and latencies
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on
        consecutive clocks. Results and tracker samples leave 10 and 11
-       clocks after the odd pixel is taken, the pair record 25 clocks after
-       it. There are 24 stage registers after issue
+       clocks after the odd pixel is taken, the pair record 27 clocks after
+       it. There are 26 stage registers after issue
    * - engine to output port
      - two clocks from the entry FIFO to ``m_axis_video`` through a two-entry
        skid buffer
