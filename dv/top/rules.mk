@@ -52,6 +52,8 @@ $(eval $(call TOP_SCENE,light_down_64x32,lighting,--width 64 --height 32 --frame
 $(eval $(call TOP_SCENE,dark_walker_128x32,dark_walker,--width 128 --height 32 --frames 14 --seed 7))
 $(eval $(call TOP_SCENE,strip_3840x32,walkers,--width 3840 --height 32 --frames 2 --seed 8))
 $(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 300 --noise 6 --seed 9))
+$(eval $(call TOP_SCENE,chroma_step_64x32,chroma_step,--width 64 --height 32 --frames 220 \
+  --noise 1 --chroma-noise 1 --cb 512 --cr 490 --step 20:532 --seed 10))
 
 .PHONY: test-top test-stress accuracy top-scenes top-coverage
 top-scenes: $(TOP_SCENE_FILES)

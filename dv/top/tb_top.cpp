@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
@@ -163,6 +164,7 @@ class Bench {
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
     if (test.has("accuracy")) hook_accuracy();
+    if (test.has("bypass_idle")) hook_bypass();
 
     // start from a falling rst_n so that the asynchronous reset is seen
     top_->clk = 0;
@@ -237,6 +239,7 @@ class Bench {
     top_->eval();
 
     check_ports();
+    check_model_port_use();
     apb_->before_edge();
     size_t accepted = video_->accepted.size();
     video_->before_edge();
@@ -499,6 +502,7 @@ class Bench {
       bool held = regs_.hold();
       regs_.commit();
       model_.push_commit(regs_.committed(), held);
+      note_commit();
       if (!held) commits_taken_++;
       commits_unseen_++;
     }
@@ -526,6 +530,7 @@ class Bench {
           fail(text);
         }
       }
+      note_output(seen, expected);
       output_beats_++;
       observed_.pop_front();
       model_.out.pop_front();
@@ -548,6 +553,258 @@ class Bench {
       irq_busy_ = false;
     }
   }
+
+  // chroma drift from the stored records
+
+  struct ChromaMeans {
+    double cb = 0.0;
+    double cr = 0.0;
+    uint32_t count_min = UINT32_MAX;
+    uint32_t count_max = 0;
+  };
+
+  // means over every pair of the model region, in 10-bit code values
+  ChromaMeans chroma_means() {
+    uint32_t size = regs_.read(kRegFrameSize);
+    uint64_t pairs = static_cast<uint64_t>((size & 0xFFF) / 2) * ((size >> 16) & 0xFFF);
+    uint64_t base = regs_.read(kRegModelBaseLo) |
+                    (static_cast<uint64_t>(regs_.read(kRegModelBaseHi)) << 32);
+    ChromaMeans means;
+    for (uint64_t pair = 0; pair < pairs; pair++) {
+      uint8_t bytes[32];
+      mem_->read_bytes(base + 32 * pair, bytes, 32);
+      uint64_t upper = 0;
+      for (int byte = 0; byte < 8; byte++) {
+        upper |= static_cast<uint64_t>(bytes[24 + byte]) << (8 * byte);
+      }
+      // record bits 231:218, 245:232 and 251:246, counted from bit 192
+      means.cb += static_cast<double>((upper >> 26) & 0x3FFF) / 16.0;
+      means.cr += static_cast<double>((upper >> 40) & 0x3FFF) / 16.0;
+      uint32_t count = static_cast<uint32_t>((upper >> 54) & 0x3F);
+      means.count_min = std::min(means.count_min, count);
+      means.count_max = std::max(means.count_max, count);
+    }
+    if (pairs) {
+      means.cb /= static_cast<double>(pairs);
+      means.cr /= static_cast<double>(pairs);
+    }
+    return means;
+  }
+
+  void measure_chroma_before(uint32_t frame) {
+    if (!test_.has("chroma_drift")) return;
+    auto words = CaseFile::words(test_.get("chroma_drift"));
+    if (words.empty() || std::stoul(words[0]) != frame) return;
+    // every earlier frame must have landed in memory before the records are read
+    drain();
+    drift_before_ = chroma_means();
+    drift_measured_ = true;
+  }
+
+  void check_chroma_drift() {
+    if (!test_.has("chroma_drift")) return;
+    auto words = CaseFile::words(test_.get("chroma_drift"));
+    uint32_t frames = static_cast<uint32_t>(test_.number("frames", 8));
+    if (words.size() != 3 || std::stoul(words[0]) >= frames) {
+      fail("chroma_drift needs a step frame before the last frame, the Cb and the Cr level");
+      return;
+    }
+    if (!drift_measured_) {
+      fail("no record read before the chroma step");
+      return;
+    }
+    uint32_t step = static_cast<uint32_t>(std::stoul(words[0]));
+    uint32_t learn = regs_.read(kRegLearn);
+    uint32_t alpha = learn & 0xFFFF;
+    uint32_t fast_count = (learn >> 16) & 0x3F;
+    // the pair's count at frame f is f, and the rate is alpha from fast_count on
+    if (step < fast_count) fail("the chroma step falls inside fast learning");
+    uint32_t after_frames = frames - step;
+    double share = 1.0 - std::pow(1.0 - alpha / 65536.0, after_frames);
+    ChromaMeans after = chroma_means();
+    const char* names[2] = {"Cb", "Cr"};
+    double before_mean[2] = {drift_before_.cb, drift_before_.cr};
+    double after_mean[2] = {after.cb, after.cr};
+    for (int channel = 0; channel < 2; channel++) {
+      double target = std::stod(words[1 + channel]);
+      double expected = (target - before_mean[channel]) * share;
+      double moved = after_mean[channel] - before_mean[channel];
+      double slack = std::max(0.5 * std::fabs(expected), 0.1);
+      std::printf("  %s background mean %.4f before the step, %.4f after %u frames:"
+                  " moved %+.4f LSB, expected %+.4f, allowed %.4f to %.4f\n",
+                  names[channel], before_mean[channel], after_mean[channel], after_frames,
+                  moved, expected, expected - slack, expected + slack);
+      if (std::fabs(moved - expected) > slack) {
+        fail(std::string(names[channel]) + " background did not follow the scene at the set rate");
+      }
+    }
+    uint32_t count = std::min(frames, kCountMax);
+    std::printf("  record counts %u to %u, expected %u\n", after.count_min, after.count_max, count);
+    if (after.count_min != count || after.count_max != count) {
+      fail("a pair did not learn in every frame");
+    }
+  }
+
+  // full bypass: model port traffic only for model frames, and the model
+  // initialized after a bypass run
+
+  void hook_bypass() {
+    bypass_check_ = true;
+    // the record and beat counts below hold for complete frames only
+    for (const ScheduledFault& item : faults_) {
+      if (item.fault.kind == VideoFault::kTruncate ||
+          item.fault.kind == VideoFault::kTruncateLast ||
+          item.fault.kind == VideoFault::kUserMidLine) {
+        fail("bypass_idle needs complete frames");
+      }
+    }
+    if (test_.has("reset")) fail("bypass_idle needs a case without reset");
+    auto before = model_.on_pair;
+    model_.on_pair = [this, before](uint64_t frame, const Config& cfg, const PixelIn* pixels,
+                                    int count, uint64_t pair, const PairOut& out,
+                                    uint32_t gain) {
+      if (before) before(frame, cfg, pixels, count, pair, out, gain);
+      check_initialized(frame, cfg, pixels, count, pair, out);
+    };
+  }
+
+  void note_commit() {
+    frame_configs_.push_back(regs_.committed());
+    const FrameConfig& cfg = frame_configs_.back();
+    if (cfg.bypass) return;
+    last_model_frame_ = static_cast<int64_t>(frame_configs_.size()) - 1;
+    uint64_t records = static_cast<uint64_t>(cfg.engine.width / 2) * cfg.engine.height;
+    owed_records_ += records;
+    owed_read_beats_ += (records + 1) / 2;
+  }
+
+  bool frame_is_bypass(int64_t frame) const {
+    return frame >= 0 && static_cast<size_t>(frame) < frame_configs_.size() &&
+           frame_configs_[frame].bypass;
+  }
+
+  // true while every frame from the one at the output to the last one taken
+  // at the input is a bypass frame
+  bool bypass_window() const {
+    return frame_is_bypass(out_frame_) && last_model_frame_ < out_frame_;
+  }
+
+  void note_output(const StreamBeat& seen, const OutBeat& expected) {
+    if (!bypass_check_) return;
+    int64_t frame = static_cast<int64_t>(expected.frame);
+    if (frame != out_frame_) {
+      bool bypass = frame_is_bypass(frame);
+      if (out_frame_ >= 0 && bypass != frame_is_bypass(out_frame_)) {
+        uint64_t gap = seen.cycle - last_out_cycle_;
+        uint64_t& shortest = bypass ? gap_into_bypass_ : gap_out_of_bypass_;
+        shortest = std::min(shortest, gap);
+      }
+      if (bypass) bypass_frames_out_++;
+      out_frame_ = frame;
+    }
+    last_out_cycle_ = seen.cycle;
+  }
+
+  void check_model_port_use() {
+    if (!bypass_check_ || in_reset_) return;
+    bool read = top_->m_axi_model_arvalid;
+    bool write = top_->m_axi_model_awvalid || top_->m_axi_model_wvalid;
+    if (read && read_beats_ >= owed_read_beats_ && port_read_errors_++ == 0) {
+      fail("model read beyond the records of the model frames taken");
+    }
+    if (write && model_.checked_records >= owed_records_ && port_write_errors_++ == 0) {
+      fail("model write beyond the records of the model frames taken");
+    }
+    if (read && mem_->out().arready) read_beats_ += top_->m_axi_model_arlen + 1u;
+    if (!bypass_window()) return;
+    bypass_cycles_++;
+    if (read || write) {
+      if (bypass_busy_cycles_++ == 0) fail("model port not idle during a bypass frame");
+    }
+  }
+
+  void check_initialized(uint64_t frame, const Config& cfg, const PixelIn* pixels, int count,
+                         uint64_t pair, const PairOut& out) {
+    if (frame == 0 || !frame_is_bypass(static_cast<int64_t>(frame) - 1) ||
+        frame_is_bypass(static_cast<int64_t>(frame))) {
+      return;
+    }
+    initialized_pairs_[frame]++;
+    uint32_t vfloor = std::max(cfg.var_min, 1u);
+    uint32_t vinit = std::max(std::min(cfg.init_var, cfg.var_max), vfloor);
+    Record expected;
+    bool pad = false;
+    bool init = true;
+    for (int index = 0; index < 2; index++) {
+      uint32_t luma = index < count ? pixels[index].luma : kVoidLuma;
+      if (index >= count || pixels[index].pad) pad = true;
+      if (index < count && !pixels[index].init) init = false;
+      expected.pix[index].w0 = kWeightOne;
+      expected.pix[index].mu0 = luma << 8;
+      expected.pix[index].var0 = vinit;
+    }
+    expected.cb = pixels[0].chroma << 4;
+    expected.cr = (count > 1 ? pixels[1].chroma : kVoidChroma) << 4;
+    expected.count = pad ? 0 : 1;
+    if ((!init || !(out.rec == expected)) && init_errors_++ < 5) {
+      fail("frame " + std::to_string(frame) + " pair " + std::to_string(pair) +
+           (init ? " is not an initialized record" : " is not marked for initialization"));
+    }
+  }
+
+  void check_bypass() {
+    if (!bypass_check_) return;
+    uint64_t after_bypass = 0;
+    for (size_t frame = 1; frame < frame_configs_.size(); frame++) {
+      if (frame_configs_[frame].bypass || !frame_configs_[frame - 1].bypass) continue;
+      after_bypass++;
+      const Config& cfg = frame_configs_[frame].engine;
+      uint64_t pairs = static_cast<uint64_t>(cfg.width / 2) * cfg.height;
+      if (initialized_pairs_[frame] != pairs) {
+        fail("frame " + std::to_string(frame) + " after a bypass run initialized " +
+             std::to_string(initialized_pairs_[frame]) + " of " + std::to_string(pairs) +
+             " pairs");
+      }
+    }
+    uint64_t initialized = 0;
+    for (const auto& item : initialized_pairs_) initialized += item.second;
+    std::printf("  bypass frames at the output %" PRIu64 ", model frames after a bypass run %"
+                PRIu64 ", pairs checked as initialized %" PRIu64 "\n",
+                bypass_frames_out_, after_bypass, initialized);
+    std::printf("  bypass output window %" PRIu64 " cycles, model port busy in %" PRIu64
+                " of them\n", bypass_cycles_, bypass_busy_cycles_);
+    std::printf("  shortest gap at the output into bypass %" PRIu64 ", out of bypass %" PRIu64
+                " cycles\n", gap_into_bypass_, gap_out_of_bypass_);
+    std::printf("  model reads %" PRIu64 " of %" PRIu64 " beats, writes %" PRIu64 " of %" PRIu64
+                " records\n", read_beats_, owed_read_beats_, model_.checked_records,
+                owed_records_);
+    if (bypass_frames_out_ == 0) fail("no bypass frame reached the output");
+    if (after_bypass == 0) fail("no model frame followed a bypass run");
+    if (read_beats_ != owed_read_beats_) fail("model reads differ from the records of the model frames");
+    if (model_.checked_records != owed_records_) {
+      fail("model writes differ from the records of the model frames");
+    }
+  }
+
+  ChromaMeans drift_before_;
+  bool drift_measured_ = false;
+  bool bypass_check_ = false;
+  std::vector<FrameConfig> frame_configs_;
+  std::map<uint64_t, uint64_t> initialized_pairs_;
+  int64_t last_model_frame_ = -1;
+  int64_t out_frame_ = -1;
+  uint64_t last_out_cycle_ = 0;
+  uint64_t gap_into_bypass_ = UINT64_MAX;
+  uint64_t gap_out_of_bypass_ = UINT64_MAX;
+  uint64_t bypass_frames_out_ = 0;
+  uint64_t owed_records_ = 0;
+  uint64_t owed_read_beats_ = 0;
+  uint64_t read_beats_ = 0;
+  uint64_t bypass_cycles_ = 0;
+  uint64_t bypass_busy_cycles_ = 0;
+  uint64_t port_read_errors_ = 0;
+  uint64_t port_write_errors_ = 0;
+  uint64_t init_errors_ = 0;
 
   // reset
 
@@ -1055,6 +1312,7 @@ int Bench::run() {
   std::vector<std::string> resets = test_.all("reset");
   uint64_t commits_wanted = 0;
   for (uint32_t frame = 0; frame < frames && !timed_out_; frame++) {
+    measure_chroma_before(frame);
     for (const std::string& text : test_.all("frame_reg")) {
       auto words = CaseFile::words(text);
       if (words.size() == 3 && std::stoul(words[0]) == frame) {
@@ -1113,6 +1371,8 @@ int Bench::run() {
   drain();
   final_checks();
   report_accuracy();
+  check_chroma_drift();
+  check_bypass();
   return failures_ ? 1 : 0;
 }
 
