@@ -128,6 +128,17 @@ its result is printed.
        after it
    * - ``top_registers``
      - register map seen from the block's ports
+   * - ``top_first_frame_faults``
+     - a short line and a cut in the first frame after reset
+   * - ``top_chroma_drift``
+     - Cb moves from 512 to 532 at alpha 1/1024: the stored chroma mean must
+       follow the exact expectation within half, checked from the
+       specification's formula beside the bit-exact comparison
+   * - ``top_bypass``
+     - bypass frames: output equals input, the model port is idle, and the
+       first model frame after the run initializes every pair
+   * - ``top_hold``, ``top_random_init``, ``top_reset_ports``
+     - the hold bit, a second random start state, every port in reset
    * - ``top_track_static``, ``top_track_up``, ``top_track_down``,
        ``top_track_dark_walker``, ``top_track_frozen``
      - gain exactly one on a static scene, +30% and -30% steps followed in
@@ -168,7 +179,6 @@ release. They are kept here so that they are written with those units.
 
 * A thin bright strap over a converged background under 5x5 morphology must
   stay visible in the denoised output.
-* A slow chroma drift at alpha 1/1024 (Cb 512 to 532) must be absorbed.
 * A left object, a mono to color switch and a lighting step on a colored
   scene must all return to background.
 * Output noise on converged background at alpha 1/32 within 1.5 dB of the
