@@ -148,28 +148,21 @@ its result is printed.
 Cover points
 ------------
 
-A run fails when one of its cover points is never reached.
+The engine testbench counts its cover points and fails when one is never
+reached: initialization by the line map, by a read error, by count 0 and with
+padding in the pair; half pair; gain above and below one; carry gain; mono
+and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
+stable samples; a match at each rank; no match with and without replacement;
+foreground by chroma; weights reaching one; a cut after an odd pixel and at a
+line end.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Where
-     - Cover points
-   * - ``test-engine``
-     - initialization by the line map, by a read error, by count 0 and with
-       padding in the pair; half pair; gain above, below and at one; carry
-       gain; mono and color pairs; fast rate; frozen and padding pixels;
-       luma at 0 and 1023; stable samples; match at each rank; no match
-       with and without replacement; foreground by chroma; weights reaching
-       one; cut after an even and after an odd pixel; cut at a line end
-   * - ``test-dma``
-     - bursts split at 4 KB, bursts straddling lines, final half beat, read
-       held by the fence, fence opened by closure, read and write errors,
-       cut at the start, middle and end of a line
-   * - ``test-top``
-     - every event of the interrupt status, cut marker at each line
-       position, bypass frame, padding pixels, initialized lines
+The DMA and top-level testbenches reach their cover points through directed
+cases rather than counters: bursts split at 4 KB and straddling lines (widths
+66, 130 and 3840 at a base 64 bytes below a page), a final half beat, reads
+held by the fence and released by closure, read and write errors, cuts at the
+start, middle and end of a line, every interrupt cause, bypass frames,
+padding pixels and initialized lines. Line and branch coverage of the
+top-level cases is measured by ``top-coverage``.
 
 Planned and not yet written
 ---------------------------
@@ -188,4 +181,5 @@ release. They are kept here so that they are written with those units.
   APB read.
 
 Line and branch coverage is measured with Verilator on the top-level harness
-(``top-coverage``); it is not yet a CI target.
+(``top-coverage``). It is not yet a CI target. Formal proofs at small sizes are
+described in ``doc/formal.rst`` (``make formal``).
