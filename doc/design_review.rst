@@ -148,8 +148,9 @@ that test is not yet written or does not yet pass.
      - The chroma update is rounded with a dither hashed from pair position
        and frame number, so its expected value is exact (`Pixel processing`,
        chroma update).
-     - ``make test-engine`` (bit exact against the model); a slow chroma
-       drift scene is in the test plan
+     - ``make test-engine`` (bit exact against the model);
+       ``make test-top``: ``top_chroma_drift`` (the stored Cb mean follows
+       512 to 532 at alpha 1/1024 as the exact expectation predicts)
    * - N3
      - First frame after reset, line 100 ends 840 pixels short. The padding
        pixels have no sample, yet their line is written and acknowledged, so
