@@ -153,7 +153,7 @@ def run_one(root, build, row):
 
 def run(table, build, units, jobs):
     root = os.getcwd()
-    counts = {"killed": 0, "survived": 0, "dropped": 0, "equivalent": 0, "waived": 0}
+    counts = {"killed": 0, "survived": 0, "dropped": 0, "equivalent": 0, "waived": 0, "open": 0}
     resolved = {}
     resolved_path = os.path.join(os.path.dirname(table), "resolved.tsv")
     if os.path.exists(resolved_path):
@@ -174,12 +174,14 @@ def run(table, build, units, jobs):
             status, message = future.result()
             ident = message.split()[0]
             if status == "survived" and ident in resolved:
-                status = "waived" if resolved[ident].startswith("waived") else "equivalent"
+                how = resolved[ident]
+                status = "waived" if how.startswith("waived") else "open" if how.startswith("open") else "equivalent"
                 message += f" ({resolved[ident]})"
             counts[status] += 1
             print(message, flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['equivalent']} proved equivalent, {counts['waived']} waived, {counts['dropped']} dropped")
+          f"{counts['equivalent']} proved equivalent, {counts['waived']} waived, "
+          f"{counts['open']} open survivors listed as known issues, {counts['dropped']} dropped")
     return 1 if counts["survived"] else 0
 
 
