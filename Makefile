@@ -51,8 +51,8 @@ clean:
 	rm -rf $(BUILD)
 
 # deliberate one-line faults, each applied to a copy of the design
-MUTANT_UNITS ?= regs engine tracker fetch writeback
+MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out
 .PHONY: mutants
-mutants: mutant-equiv-m19
+mutants: mutant-equiv-m19 mutant-equiv-video
 	mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)

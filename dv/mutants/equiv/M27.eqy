@@ -1,28 +1,27 @@
 # the fault is a reset value, so sim writes the state after one reset
 # cycle back as initial values, which the proofs then start from
-# the units that never see the fetch snapshot become boxes, with their
-# inputs proved equal like any other net
+# units that never see the fetch snapshot become boxes, and their inputs
+# are proved equal like any other net
 [gold]
 read_slang -F gold/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p*
+blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map*
 flatten
 
 [gate]
 read_slang -F gate/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p*
+blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map*
 flatten
 
 [script]
 memory_map
 opt_clean
 
-# the fetch snapshot is read only with a fetch start, so the start, the
-# parity and the snapshot itself stay inside the partitions of the fetch
-# registers that take them
+# the fetch reads the snapshot only with a start, so the start, the parity
+# and the snapshot stay inside the partitions of the fetch registers
 [match *]
 gold-nomatch *fetch_parity_q
 gate-nomatch *fetch_parity_q
@@ -32,6 +31,10 @@ gold-nomatch *fc_fetch_start
 gate-nomatch *fc_fetch_start
 gold-nomatch *fc_fetch_snap
 gate-nomatch *fc_fetch_snap
+
+# one partition per net rather than per bit
+[collect egb_top]
+join *
 
 [strategy sat]
 use sat

@@ -1,14 +1,35 @@
+# the map's answer reaches only fc_eng_pix.init, which the engine reads only
+# with fc_eng_valid, so two facts suffice: the engine task shows that no beat
+# reaches the engine before the first invalidation after reset, and the map
+# task that from then on the faulty map answers like the design's, whatever
+# its inputs do
+# the lookup task runs the answers alone to a bounded depth, for the controls
+[tasks]
+engine
+map
+lookup
+
 [options]
-mode prove
+engine: mode prove
+map: mode prove
+map: depth 1
+lookup: mode bmc
+lookup: depth 6
 
 [engines]
-abc pdr
+engine: abc pdr
+map: smtbmc yices
+lookup: smtbmc yices
 
 [script]
 read_slang egb_pkg.sv egb_ram_1p.sv egb_fifo.sv egb_input_fifo.sv egb_line_map.sv egb_zone_lookup.sv egb_frame_ctrl.sv egb_line_map_mutant.sv line_map_pair.sv --top line_map_pair
 prep -top line_map_pair
-# any input fifo behaviour is allowed, since the argument does not depend on it
+# the input fifo may do anything, which covers what it really does
 cutpoint w:u_design.fifo_head w:u_design.fifo_head_valid
+engine: chformal -remove line_map_pair/init_equal line_map_pair/bits_equal line_map_pair/guards_equal
+map: chformal -remove line_map_pair/engine_after_invalidate
+lookup: chformal -remove line_map_pair/engine_after_invalidate line_map_pair/bits_equal line_map_pair/guards_equal
+~engine: cutpoint w:u_design.u_line_map.invalidate w:u_design.u_line_map.invalidate_seq w:u_design.u_line_map.frame_seq w:u_design.u_line_map.lookup_line
 opt_clean
 
 [files]

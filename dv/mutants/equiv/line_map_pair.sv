@@ -16,7 +16,8 @@ module line_map_pair
     input logic                             fc_out_ready,
     input logic                             out_fc_idle,
     input logic                             eng_fc_idle,
-    input logic                             out_fc_eof
+    input logic                             out_fc_eof,
+    input logic           [    COORD_W-1:0] line_choice
 );
 
   logic rst_n;
@@ -24,6 +25,8 @@ module line_map_pair
   logic fc_eng_valid;
   logic mutant_init;
   logic invalidated_q;
+  logic [COORD_W-1:0] line_q;
+  logic line_in_map;
 
   // reset in the first cycle, and again whenever requested
   always_ff @(posedge clk) begin
@@ -89,13 +92,25 @@ module line_map_pair
     end
   end
 
+  // one line, any value held from reset, stands for every line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_q <= line_choice;
+    end
+  end
+
+  assign line_in_map = (line_q < COORD_W'(MAX_HEIGHT));
+
   always_comb begin
     if (rst_n) begin
-      init_equal : assert (!fc_eng_valid || (mutant_init == u_design.u_line_map.lookup_init));
+      engine_after_invalidate : assert (!fc_eng_valid || invalidated_q);
+      init_equal : assert (!invalidated_q || (u_design.u_line_map.lookup_line != line_q) ||
+          (mutant_init == u_design.u_line_map.lookup_init));
 
-      // strengthening for the proof
-      maps_equal : assert (!invalidated_q ||
-          (u_mutant.map_q == u_design.u_line_map.map_q) &&
+      // strengthening for the induction
+      bits_equal : assert (!invalidated_q || !line_in_map ||
+          (u_mutant.map_q[line_q] == u_design.u_line_map.map_q[line_q]));
+      guards_equal : assert (!invalidated_q ||
           (u_mutant.guard_q == u_design.u_line_map.guard_q) &&
           (u_mutant.guard_seq_q == u_design.u_line_map.guard_seq_q));
     end
