@@ -135,10 +135,10 @@ package egb_pkg;
 
   // per-frame snapshot that travels with a frame
   typedef struct packed {
-    egb_cfg_t                 cfg;
-    logic [FRAME_SEQ_W-1:0]   seq;
-    logic                     invalidate;
-    logic                     geom_change;
+    egb_cfg_t               cfg;
+    logic [FRAME_SEQ_W-1:0] seq;
+    logic                   invalidate;
+    logic                   geom_change;
   } egb_snap_t;
 
   // frame controller to engine, one beat per pixel or a cut marker

@@ -1,14 +1,14 @@
 module egb_ram_1p #(
-    parameter int unsigned WIDTH = 256,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 256,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              req,
     input  logic              write,
     input  logic [ADDR_W-1:0] addr,
-    input  logic [WIDTH-1:0]  wdata,
-    output logic [WIDTH-1:0]  rdata
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   localparam int unsigned BITS = WIDTH * DEPTH;
