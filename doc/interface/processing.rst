@@ -264,15 +264,35 @@ keeps the table's error out of a record in steady state.
 Sort
 ~~~~
 
-The three slots are ordered by w/sigma, largest first, without a divide.
-For slots a < b in their present order, b goes ahead of a when
+The three slots are ordered by w/sigma, largest first, without a divide, on
+the values that a written record holds. Weights are stored exactly, so the
+only difference is the variance, which slots 1 and 2 keep as an integer. Each
+slot's sort variance is therefore its coarse variance
+
+  U_i = clamp(rne(V'_i, 5), vfloor2, vceil2), Q10.0
+
+which is what slot 1 or 2 would store for it. For slots a < b in their
+present order, b goes ahead of a when
 
 * W''_a = 0 and W''_b > 0, or
-* both weights are nonzero and W''_b\ :sup:`2` * V'_a > W''_a\ :sup:`2` * V'_b
+* both weights are nonzero and W''_b\ :sup:`2` * U_a > W''_a\ :sup:`2` * U_b
 
 and otherwise a stays ahead of b. Equal keys therefore keep the stored order,
 and components of zero weight go last. The rank of a slot is the number of
 slots that go ahead of it, and the slot of rank r is stored in slot r.
+
+A written record is then in order exactly when slot 0's variance is read at
+the precision of the other two slots. With u0 = clamp(rne(``var0``, 5),
+vfloor2, vceil2), u1 = ``var1`` and u2 = ``var2``, and the weights w0, w1 and
+the implied w2, every pair of adjacent slots r and r + 1 meets one of
+
+* w_(r+1) = 0
+* w_r > 0 and w_(r+1)\ :sup:`2` * u_r <= w_r\ :sup:`2` * u_(r+1)
+
+Slot 0's full Q10.5 variance cannot be kept in order in every case. Two
+components of equal weight with variances 10.40 and 10.31 are out of order
+whichever of them goes to slot 0, because the other one is demoted and rounds
+to 10.
 
 Packing
 ~~~~~~~
@@ -285,9 +305,7 @@ The component of rank r is written with its W'', M' and V':
 * rank 2: ``mu2`` and ``var2`` as for rank 1, its weight is implied
 
 A component that moves up to slot 0 is widened with zeros when it is next
-unpacked. Note that the order is decided on the working values, so two
-components with nearly equal keys can appear out of order by the rounding of
-slots 1 and 2.
+unpacked.
 
 Chroma update
 ~~~~~~~~~~~~~
