@@ -210,6 +210,35 @@ package egb_pkg;
     logic [PIX_W-1:0]   mu0;
   } egb_track_sample_t;
 
+  // mask class width, codes in the specification
+  localparam int unsigned CLASS_W = 2;
+
+  // raw classification into the mask chain, one per pixel or a cut marker
+  typedef struct packed {
+    logic               cut;
+    logic               sof;
+    logic               eol;
+    logic               eof;
+    logic               pad;
+    logic               parity;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] line;
+    logic               fg;
+    logic               shadow;
+  } egb_class_t;
+
+  // final mask class toward the statistics, one per pixel or a cut marker
+  typedef struct packed {
+    logic               cut;
+    logic               sof;
+    logic               eol;
+    logic               eof;
+    logic               parity;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] line;
+    logic [CLASS_W-1:0] cls;
+  } egb_mask_pix_t;
+
   // tracker to engine, gains for the next frame
   typedef struct packed {
     logic [GAIN_W-1:0]  gain;
