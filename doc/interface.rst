@@ -287,11 +287,10 @@ cycle after the release is handled normally.
 Post-engine chain
 -----------------
 
-The shadow classifier, the mask morphology, the denoise blender and the zone
-and tile statistics are not part of this release. The output stream carries
-the input pixels, delayed, and padding pixels as described in
-`Video streams and frames`_. The rules below are fixed for the release that
-adds them.
+.. include:: interface/chain.rst
+
+Denoise blender
+~~~~~~~~~~~~~~~
 
 The denoise blender draws a background pixel toward a target mean. The target
 is the matched component's mean. A pixel that matched nothing but that the
@@ -300,6 +299,9 @@ that mean is at most five rank-0 standard deviations; every other unmatched
 pixel, and every shadow pixel, goes through the spatial filter. This keeps a
 thin object that the opening removed from the mask (a strap four pixels wide)
 in the output video.
+
+Cut frames in the chain
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A cut marker makes every window unit drop the rows of the cut frame that it
 still holds, and the blender completes its open output line to the frame
