@@ -210,8 +210,11 @@ package egb_pkg;
     logic [PIX_W-1:0]   mu0;
   } egb_track_sample_t;
 
-  // mask class width, codes in the specification
+  // mask class width and codes
   localparam int unsigned CLASS_W = 2;
+  localparam logic [CLASS_W-1:0] CLASS_BG = 2'd0;
+  localparam logic [CLASS_W-1:0] CLASS_FG = 2'd1;
+  localparam logic [CLASS_W-1:0] CLASS_SHADOW = 2'd2;
 
   // raw classification into the mask chain, one per pixel or a cut marker
   typedef struct packed {
