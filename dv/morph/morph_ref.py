@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Masks and expected cleaned masks for the morphology testbench.
+
+The expected mask is SciPy's binary opening followed by binary closing with a
+square structuring element and a border value of 0.
+"""
+
+import argparse
+
+import numpy as np
+from scipy import ndimage
+
+
+def cleaned(mask, size):
+    structure = np.ones((size, size), dtype=bool)
+    opened = ndimage.binary_opening(mask, structure=structure, border_value=0)
+    return ndimage.binary_closing(opened, structure=structure, border_value=0)
+
+
+def random_mask(rng, width, height):
+    density = rng.uniform(0.05, 0.60)
+    fg = rng.random((height, width)) < density * 0.5
+    # blobs, so that the opening keeps something
+    while fg.mean() < density:
+        h = int(rng.integers(2, max(3, height // 2)))
+        w = int(rng.integers(2, max(3, width // 4)))
+        y = int(rng.integers(0, height))
+        x = int(rng.integers(0, width))
+        fg[y:y + h, x:x + w] = True
+        holes = rng.random((height, width)) < 0.03
+        fg &= ~holes
+    pad = np.zeros((height, width), dtype=bool)
+    for y in range(height):
+        if rng.random() < 0.1:
+            pad[y, int(rng.integers(1, width)):] = True
+    return fg, pad
+
+
+def write_frame(out, fg, pad, size, cut_at):
+    height, width = fg.shape
+    expected = cleaned(fg & ~pad, size)
+    out.write(f"frame {width} {height} {size} {cut_at}\n")
+    symbols = np.array([["0", "1"], ["p", "P"]])
+    for y in range(height):
+        out.write("".join(symbols[pad[y].astype(int), fg[y].astype(int)]) + "\n")
+    for y in range(height):
+        out.write("".join("1" if v else "0" for v in expected[y]) + "\n")
+
+
+def cut_point(rng, width, height):
+    kind = int(rng.integers(0, 4))
+    if kind == 0:
+        return int(rng.integers(1, width))
+    if kind == 1:
+        return width * int(rng.integers(1, height))
+    if kind == 2:
+        return int(rng.integers(width * 8, width * 12))
+    return int(rng.integers(1, width * height))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--widths", default="64,65,130")
+    parser.add_argument("--heights", default="32,33")
+    parser.add_argument("--repeat", type=int, default=1)
+    parser.add_argument("--cuts", type=int, default=4)
+    parser.add_argument("--runs", default="",
+                        help="width:height:size:count,... in this order, instead of a shuffle")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    widths = [int(v) for v in args.widths.split(",")]
+    heights = [int(v) for v in args.heights.split(",")]
+    if args.runs:
+        frames = []
+        for run in args.runs.split(","):
+            width, height, size, count = (int(v) for v in run.split(":"))
+            frames += [(width, height, size)] * count
+        order = list(range(len(frames)))
+    else:
+        frames = [(w, h, k) for w in widths for h in heights for k in (3, 5)] * args.repeat
+        order = list(rng.permutation(len(frames)))
+    cut_before = set(int(v) for v in rng.choice(len(frames), size=min(args.cuts, len(frames)),
+                                                  replace=False))
+
+    with open(args.out, "w", encoding="ascii") as out:
+        for index in order:
+            width, height, size = frames[index]
+            if index in cut_before:
+                fg, pad = random_mask(rng, width, height)
+                write_frame(out, fg, pad, size, cut_point(rng, width, height))
+            fg, pad = random_mask(rng, width, height)
+            write_frame(out, fg, pad, size, -1)
+
+
+if __name__ == "__main__":
+    main()
