@@ -91,18 +91,24 @@ End of frame and blanking
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit sends the last ``2k-2`` rows of a frame from its own line buffers
-after the frame's last input beat, without flush pixels. With
-``stats_morph_ready`` held high, the last pixel of a frame (``eof``) leaves
-the unit at most ``(2k-2)*W + 400`` clocks after the frame's last input beat
-was taken, so at most ``4*W + 400`` clocks for 3x3 and ``8*W + 400`` for
-5x5.
+after the frame's last input beat, without flush pixels. A frame whose first
+beat finds the unit idle, with ``stats_morph_ready`` held high, sends its
+last pixel (``eof``) at most ``(2k-2)*W + 400`` clocks after its last input
+beat was taken, so at most ``4*W + 400`` clocks for 3x3 and ``8*W + 400``
+for 5x5. When frames follow each other with no gap, a frame's output also
+waits for the end of the previous frame's output.
 
-The unit takes the next frame's beats while it drains. It takes up to 128
-beats of the next frame at once, and then holds ``morph_cls_ready`` low
-until its first pass has finished the previous frame, for at most
-``r*W + 400`` clocks after the previous frame's last beat with
-``stats_morph_ready`` held high. The vertical blanking that the unit needs
-is therefore ``r`` lines (one for 3x3, two for 5x5) and a few hundred clocks.
+The unit takes the next frame's beats while it drains. Its first pass must
+finish the previous frame before it takes more than about two words of the
+next frame, and each later pass must do the same before the new frame reaches
+it. When two frames of the same width and size follow each other, with
+``stats_morph_ready`` held high and the next frame's beats offered from the
+clock after the previous frame's last beat, ``morph_cls_ready`` is low for at
+most ``r*W + 400`` clocks in all during the next frame's input. The vertical
+blanking that the unit needs is therefore ``r`` lines (one for 3x3, two for
+5x5) and a few hundred clocks. When the width or the size changes between
+two frames, the next frame can be held off for up to the previous frame's
+drain time.
 
 Idle
 ~~~~
