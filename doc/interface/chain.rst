@@ -98,10 +98,10 @@ beat was taken, so at most ``4*W + 400`` clocks for 3x3 and ``8*W + 400``
 for 5x5. When frames follow each other with no gap, a frame's output also
 waits for the end of the previous frame's output.
 
-The unit takes the next frame's beats while it drains. Its first pass must
-finish the previous frame before it takes more than about two words of the
-next frame, and each later pass must do the same before the new frame reaches
-it. When two frames of the same width and size follow each other, with
+The unit takes the next frame's beats while it drains. It holds the first
+beats of the next frame in its input word registers until its first pass has
+finished the previous frame, and each later pass finishes the previous frame
+before the new frame reaches it. When two frames of the same width and size follow each other, with
 ``stats_morph_ready`` held high and the next frame's beats offered from the
 clock after the previous frame's last beat, ``morph_cls_ready`` is low for at
 most ``r*W + 400`` clocks in all during the next frame's input. The vertical
