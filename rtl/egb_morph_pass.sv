@@ -85,7 +85,8 @@ module egb_morph_pass
   assign slot_start = (state_q == ST_IDLE) && (slot_bubble || (in_valid && !in_word.cut));
   assign start_row = slot_bubble ? center_row : in_word.row;
   assign word_take = (state_q == ST_READ) && hist_valid_q[0] && in_valid && !in_word.cut;
-  assign cut_take = (state_q == ST_CUT) && out_free;
+  // a cut waits for an empty output register, so no ready path runs through the passes
+  assign cut_take = (state_q == ST_CUT) && !out_valid_q;
   assign in_ready = word_take || cut_take;
 
   always_comb begin
@@ -118,7 +119,7 @@ module egb_morph_pass
         end
       end
       ST_CUT: begin
-        if (out_free) begin
+        if (!out_valid_q) begin
           state_d = ST_IDLE;
         end
       end

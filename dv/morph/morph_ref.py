@@ -58,6 +58,27 @@ def cut_point(rng, width, height):
     return int(rng.integers(1, width * height))
 
 
+def write_edge_cases(out, rng):
+    # frames whose window rows outside the frame must not count as set
+    def top_set(width, height, rows):
+        fg, pad = random_mask(rng, width, height)
+        fg[:rows] = True
+        pad[:rows] = False
+        return fg, pad
+
+    full = np.ones((33, 130), dtype=bool)
+    none = np.zeros((33, 130), dtype=bool)
+    write_frame(out, *top_set(130, 33, 10), 5, -1)
+    write_frame(out, full, none, 5, 20 * 130 + 17)
+    write_frame(out, *top_set(130, 33, 10), 5, -1)
+    write_frame(out, full[:32, :65], none[:32, :65], 3, 10 * 65)
+    write_frame(out, *top_set(65, 32, 6), 3, -1)
+    write_frame(out, full[:32, :64], none[:32, :64], 5, -1)
+    write_frame(out, full, none, 3, -1)
+    write_frame(out, full, none, 5, 30 * 130)
+    write_frame(out, *top_set(130, 33, 10), 3, -1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -66,11 +87,16 @@ def main():
     parser.add_argument("--heights", default="32,33")
     parser.add_argument("--repeat", type=int, default=1)
     parser.add_argument("--cuts", type=int, default=4)
+    parser.add_argument("--edges", action="store_true", help="the fixed edge cases only")
     parser.add_argument("--runs", default="",
                         help="width:height:size:count,... in this order, instead of a shuffle")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
+    if args.edges:
+        with open(args.out, "w", encoding="ascii") as out:
+            write_edge_cases(out, rng)
+        return
     widths = [int(v) for v in args.widths.split(",")]
     heights = [int(v) for v in args.heights.split(",")]
     if args.runs:
@@ -90,6 +116,9 @@ def main():
             width, height, size = frames[index]
             if index in cut_before:
                 fg, pad = random_mask(rng, width, height)
+                # a full cut frame leaves set lines behind in the buffers
+                if rng.random() < 0.5:
+                    fg[:] = True
                 write_frame(out, fg, pad, size, cut_point(rng, width, height))
             fg, pad = random_mask(rng, width, height)
             write_frame(out, fg, pad, size, -1)

@@ -18,6 +18,7 @@ $(MORPH_BUILD)/harness/Vtb_morph_top: $(MORPH_RTL) $(MORPH_CHECKER) dv/morph/tb_
 	rm -rf $(MORPH_BUILD)/harness
 	mkdir -p $(MORPH_BUILD)/harness
 	$(SIM_VERILATE) --cc --exe --build -j 1 --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique \
 	  --top-module tb_morph_top --Mdir $(MORPH_BUILD)/harness -o Vtb_morph_top \
 	  -CFLAGS "-std=c++17 -O2" $(MORPH_RTL) $(MORPH_CHECKER) dv/morph/tb_morph_top.sv \
 	  $(abspath dv/morph/tb_morph.cpp)
@@ -36,17 +37,24 @@ endef
 
 $(foreach set,$(MORPH_SETS),$(eval $(call MORPH_SET,$(subst :, ,$(set)))))
 
+$(MORPH_BUILD)/edges.txt: dv/morph/morph_ref.py
+	mkdir -p $(MORPH_BUILD)
+	$(MORPH_PYTHON) dv/morph/morph_ref.py --out $@ --seed 7 --edges
+
 $(MORPH_BUILD)/timing.txt: dv/morph/morph_ref.py
 	mkdir -p $(MORPH_BUILD)
 	$(MORPH_PYTHON) dv/morph/morph_ref.py --out $@ --seed 4 --cuts 0 --runs $(MORPH_TIMING_RUNS)
 
 # every run goes ahead so that all failures are listed
 .PHONY: test-morph
-test-morph: $(MORPH_BUILD)/harness/Vtb_morph_top $(MORPH_BUILD)/timing.txt \
+test-morph: $(MORPH_BUILD)/harness/Vtb_morph_top $(MORPH_BUILD)/timing.txt $(MORPH_BUILD)/edges.txt \
     $(foreach set,$(MORPH_SETS),$(MORPH_BUILD)/$(word 1,$(subst :, ,$(set))).txt)
 	@status=0; \
-	for run in "small +seed=1 +valid=70 +ready=70" "small +seed=5 +valid=100 +ready=30" \
-	    "mixed +seed=2 +valid=40 +ready=90" "mixed +seed=6 +valid=95 +ready=95" \
+	for run in "small +seed=1 +valid=70 +ready=70" \
+	    "small +seed=5 +valid=100 +ready=30 +verilator+rand+reset+2 +verilator+seed+5" \
+	    "mixed +seed=2 +valid=40 +ready=90 +verilator+rand+reset+2 +verilator+seed+2" \
+	    "mixed +seed=6 +valid=95 +ready=95" \
+	    "edges +seed=7 +valid=90 +ready=90 +verilator+rand+reset+2 +verilator+seed+7" \
 	    "wide +seed=3 +valid=80 +ready=80" "timing +timing +idle_gap" "timing +timing"; do \
 	  set -- $$run; set=$$1; shift; \
 	  echo "morph $$set $$*"; \

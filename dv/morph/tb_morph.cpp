@@ -399,6 +399,7 @@ int main(int argc, char** argv) {
   Options opt;
   for (int i = 1; i < argc; ++i) {
     const char* arg = argv[i];
+    if (std::strncmp(arg, "+verilator+", 11) == 0) continue;
     if (std::strncmp(arg, "+file=", 6) == 0) {
       opt.file = arg + 6;
     } else if (std::strncmp(arg, "+seed=", 6) == 0) {
