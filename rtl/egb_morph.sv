@@ -7,20 +7,20 @@ module egb_morph
     parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  cls_morph_valid,
-    output logic                  morph_cls_ready,
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                cls_morph_valid,
+    output logic                morph_cls_ready,
     // the shadow bit is not cleaned until the shadow classifier exists
     /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_class_t            cls_morph_pix,
+    input  egb_class_t          cls_morph_pix,
     // only the width and the structuring element size are taken
-    input  egb_snap_t       [1:0] eng_snap,
+    input  egb_snap_t     [1:0] eng_snap,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  morph_stats_valid,
-    input  logic                  stats_morph_ready,
-    output egb_mask_pix_t         morph_stats_pix,
-    output logic                  morph_idle
+    output logic                morph_stats_valid,
+    input  logic                stats_morph_ready,
+    output egb_mask_pix_t       morph_stats_pix,
+    output logic                morph_idle
 );
 
   localparam int unsigned PASSES = 4;
@@ -99,7 +99,7 @@ module egb_morph
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_open_q <= 1'b0;
+      asm_open_q   <= 1'b0;
       pend_valid_q <= 1'b0;
     end else begin
       if (in_take) begin
@@ -132,7 +132,7 @@ module egb_morph
   end
 
   assign pass_valid[0] = pend_valid_q;
-  assign pass_word[0] = pend_word_q;
+  assign pass_word[0]  = pend_word_q;
 
   // erosion, dilation, dilation, erosion
   for (genvar pass = 0; pass < PASSES; pass++) begin : g_pass
@@ -196,14 +196,14 @@ module egb_morph
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ser_valid_q <= 1'b0;
-      ser_bit_q <= '0;
+      ser_bit_q   <= '0;
     end else begin
       if (out_pop) begin
         ser_valid_q <= 1'b1;
-        ser_bit_q <= '0;
+        ser_bit_q   <= '0;
       end else if (ser_take) begin
         ser_valid_q <= !ser_word_end;
-        ser_bit_q <= ser_bit_q + 1'b1;
+        ser_bit_q   <= ser_bit_q + 1'b1;
       end
     end
   end

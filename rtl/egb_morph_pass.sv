@@ -6,23 +6,23 @@ module egb_morph_pass
     parameter  int unsigned RAM_DEPTH = 60,
     localparam int unsigned ADDR_W    = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   in_valid,
-    output logic                   in_ready,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_valid,
+    output logic                         in_ready,
     // words arrive in order, so their index is only checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_morph_word_t        in_word,
+    input  egb_morph_word_t              in_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   out_valid,
-    input  logic                   out_ready,
-    output egb_morph_word_t        out_word,
-    output logic                   ram_req,
-    output logic                   ram_write,
+    output logic                         out_valid,
+    input  logic                         out_ready,
+    output egb_morph_word_t              out_word,
+    output logic                         ram_req,
+    output logic                         ram_write,
     output logic            [ADDR_W-1:0] ram_addr,
     output logic            [HIST_W-1:0] ram_wdata,
     input  logic            [HIST_W-1:0] ram_rdata,
-    output logic                   idle
+    output logic                         idle
 );
 
   typedef enum logic [2:0] {
@@ -38,7 +38,7 @@ module egb_morph_pass
   state_e state_q;
   state_e state_d;
 
-  // window rows, 0 is the row entering in this slot, rows past the centre keep their valid bit only
+  // window rows, 0 is the row entering in this slot, rows past the center keep their valid bit only
   egb_morph_row_t [2:0] hist_q;
   logic [WINDOW_LINES-1:0] hist_valid_q;
   logic [1:0] drain_q;
@@ -74,7 +74,7 @@ module egb_morph_pass
   logic word_take;
   logic cut_take;
 
-  // window rows
+  // center row
   assign center_row = size5_q ? hist_q[2] : hist_q[1];
   assign center_valid = size5_q ? hist_valid_q[2] : hist_valid_q[1];
   assign window_full = size5_q ? (&hist_valid_q) : (&hist_valid_q[2:0]);
@@ -174,7 +174,7 @@ module egb_morph_pass
     end
   end
 
-  // output word of the centre row
+  // output word of the center row
   assign out_load = center_valid && out_free && (((state_q == ST_EMIT) && (word_q != '0))
       || (state_q == ST_LAST));
 
@@ -184,7 +184,7 @@ module egb_morph_pass
       out_word_d.cut = 1'b1;
       out_word_d.row.parity = in_word.row.parity;
     end else begin
-      out_word_d.row = center_row;
+      out_word_d.row  = center_row;
       out_word_d.word = (state_q == ST_LAST) ? word_q : word_q - 1'b1;
       out_word_d.bits = (state_q == ST_LAST) ? (horiz_bits & edge_mask_q) : horiz_bits;
     end
@@ -207,7 +207,7 @@ module egb_morph_pass
   end
 
   assign out_valid = out_valid_q;
-  assign out_word = out_word_q;
+  assign out_word  = out_word_q;
 
   // slot and frame state
   always_ff @(posedge clk or negedge rst_n) begin

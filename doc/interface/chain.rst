@@ -41,7 +41,7 @@ Mask morphology
 The morphology cleans the foreground mask of each frame with an opening
 followed by a closing, that is an erosion, a dilation, a second dilation and
 a second erosion, all with the same square structuring element of ``k`` by
-``k`` pixels centred on the pixel. ``k`` is 5 when ``cfg.morph_5x5`` is set
+``k`` pixels centerd on the pixel. ``k`` is 5 when ``cfg.morph_5x5`` is set
 in the frame's snapshot and 3 otherwise, and ``r`` below is ``(k-1)/2``.
 
 Every pass sees the area outside the frame as background. An erosion

@@ -8,22 +8,22 @@ module egb_morph_chk
     parameter int unsigned RAM_DEPTH = 60,
     parameter int unsigned ADDR_W    = 6
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    cls_morph_valid,
-    input logic                                    morph_cls_ready,
-    input egb_class_t                              cls_morph_pix,
-    input egb_snap_t       [                  1:0] eng_snap,
-    input logic                                    morph_stats_valid,
-    input logic                                    stats_morph_ready,
-    input egb_mask_pix_t                           morph_stats_pix,
-    input logic                                    morph_idle,
-    input logic            [             PASSES:0] pass_valid,
-    input logic            [             PASSES:0] pass_ready,
-    input egb_morph_word_t [             PASSES:0] pass_word,
-    input logic            [           PASSES-1:0] pass_ram_req,
-    input logic            [           PASSES-1:0] pass_ram_write,
-    input logic            [           ADDR_W-1:0] pass_ram_addr     [  PASSES]
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         cls_morph_valid,
+    input logic                         morph_cls_ready,
+    input egb_class_t                   cls_morph_pix,
+    input egb_snap_t       [       1:0] eng_snap,
+    input logic                         morph_stats_valid,
+    input logic                         stats_morph_ready,
+    input egb_mask_pix_t                morph_stats_pix,
+    input logic                         morph_idle,
+    input logic            [  PASSES:0] pass_valid,
+    input logic            [  PASSES:0] pass_ready,
+    input egb_morph_word_t [  PASSES:0] pass_word,
+    input logic            [PASSES-1:0] pass_ram_req,
+    input logic            [PASSES-1:0] pass_ram_write,
+    input logic            [ADDR_W-1:0] pass_ram_addr    [PASSES]
 );
 
   localparam int unsigned FRAMES = 8;
@@ -103,11 +103,15 @@ module egb_morph_chk
 
   // stream rules on both ports
   assert property (@(posedge clk) disable iff (!rst_n)
-      cls_morph_valid && !morph_cls_ready |=> cls_morph_valid && $stable(cls_morph_pix))
+      cls_morph_valid && !morph_cls_ready |=> cls_morph_valid && $stable(
+      cls_morph_pix
+  ))
   else $error("input beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      morph_stats_valid && !stats_morph_ready |=> morph_stats_valid && $stable(morph_stats_pix))
+      morph_stats_valid && !stats_morph_ready |=> morph_stats_valid && $stable(
+      morph_stats_pix
+  ))
   else $error("output beat changed before it was taken");
 
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !morph_stats_valid)
@@ -116,7 +120,9 @@ module egb_morph_chk
   for (genvar stage = 0; stage <= PASSES; stage++) begin : g_stage
     assert property (@(posedge clk) disable iff (!rst_n)
         pass_valid[stage] && !pass_ready[stage] |=> pass_valid[stage] &&
-        $stable(pass_word[stage]))
+        $stable(
+        pass_word[stage]
+    ))
     else $error("word between passes changed before it was taken");
   end
 
