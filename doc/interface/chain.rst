@@ -41,7 +41,7 @@ Mask morphology
 The morphology cleans the foreground mask of each frame with an opening
 followed by a closing, that is an erosion, a dilation, a second dilation and
 a second erosion, all with the same square structuring element of ``k`` by
-``k`` pixels centerd on the pixel. ``k`` is 5 when ``cfg.morph_5x5`` is set
+``k`` pixels centered on the pixel. ``k`` is 5 when ``cfg.morph_5x5`` is set
 in the frame's snapshot and 3 otherwise, and ``r`` below is ``(k-1)/2``.
 
 Every pass sees the area outside the frame as background. An erosion
@@ -101,10 +101,11 @@ waits for the end of the previous frame's output.
 The unit takes the next frame's beats while it drains. It holds the first
 beats of the next frame in its input word registers until its first pass has
 finished the previous frame, and each later pass finishes the previous frame
-before the new frame reaches it. When two frames of the same width and size follow each other, with
-``stats_morph_ready`` held high and the next frame's beats offered from the
-clock after the previous frame's last beat, ``morph_cls_ready`` is low for at
-most ``r*W + 400`` clocks in all during the next frame's input. The vertical
+before the new frame reaches it. When two frames of the same width and size
+follow each other, with ``stats_morph_ready`` held high and the next frame's
+beats offered from the clock after the previous frame's last beat,
+``morph_cls_ready`` is low for at most ``r*W + 400`` clocks in all during the
+next frame's input. The vertical
 blanking that the unit needs is therefore ``r`` lines (one for 3x3, two for
 5x5) and a few hundred clocks. When the width or the size changes between
 two frames, the next frame can be held off for up to the previous frame's
