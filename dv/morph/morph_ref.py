@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Masks and expected cleaned masks for the morphology testbench.
-
-The expected mask is SciPy's binary opening followed by binary closing with a
-square structuring element and a border value of 0.
-"""
+"""Masks and their cleaned masks, by SciPy, for the morphology testbench."""
 
 import argparse
 
