@@ -1,0 +1,2 @@
+rtl/egb_shadow_pkg.sv
+rtl/egb_shadow.sv
