@@ -11,7 +11,7 @@ module egb_morph
     input  logic                rst_n,
     input  logic                cls_morph_valid,
     output logic                morph_cls_ready,
-    // the shadow bit is not cleaned until the shadow classifier exists
+    // the position fields are counted here
     /* verilator lint_off UNUSEDSIGNAL */
     input  egb_class_t          cls_morph_pix,
     // only the width and the structuring element size are taken
@@ -34,8 +34,11 @@ module egb_morph
   logic in_take;
   logic in_word_done;
   logic in_bit;
+  logic in_shadow;
   logic [WORD_PIX-1:0] asm_bits_q;
   logic [WORD_PIX-1:0] asm_bits_d;
+  logic [WORD_PIX-1:0] asm_shadow_q;
+  logic [WORD_PIX-1:0] asm_shadow_d;
   logic asm_open_q;
   logic frame_size5_q;
   logic [COORD_W-1:0] frame_last_x_q;
@@ -51,8 +54,8 @@ module egb_morph
   logic [PASSES-1:0] pass_ram_req;
   logic [PASSES-1:0] pass_ram_write;
   logic [ADDR_W-1:0] pass_ram_addr[PASSES];
-  logic [HIST_W-1:0] pass_ram_wdata[PASSES];
-  logic [HIST_W-1:0] pass_ram_rdata[PASSES];
+  logic [LINE_RAM_W-1:0] pass_ram_wdata[PASSES];
+  logic [LINE_RAM_W-1:0] pass_ram_rdata[PASSES];
 
   // output queue and pixel stream
   logic out_pop_valid;
@@ -75,11 +78,14 @@ module egb_morph
       || (cls_morph_pix.x[WORD_SHIFT-1:0] == '1);
   assign morph_cls_ready = !pend_valid_q || pass_ready[0] || !in_word_done;
   assign in_take = cls_morph_valid && morph_cls_ready;
-  assign in_bit = cls_morph_pix.fg && !cls_morph_pix.pad;
+  assign in_bit = cls_morph_pix.fg && !cls_morph_pix.shadow && !cls_morph_pix.pad;
+  assign in_shadow = cls_morph_pix.shadow && !cls_morph_pix.pad;
 
   always_comb begin
     asm_bits_d = (cls_morph_pix.x[WORD_SHIFT-1:0] == '0) ? '0 : asm_bits_q;
     asm_bits_d[cls_morph_pix.x[WORD_SHIFT-1:0]] = in_bit;
+    asm_shadow_d = (cls_morph_pix.x[WORD_SHIFT-1:0] == '0) ? '0 : asm_shadow_q;
+    asm_shadow_d[cls_morph_pix.x[WORD_SHIFT-1:0]] = in_shadow;
   end
 
   // frame settings
@@ -93,7 +99,8 @@ module egb_morph
 
   always_ff @(posedge clk) begin
     if (in_take && !cls_morph_pix.cut) begin
-      asm_bits_q <= asm_bits_d;
+      asm_bits_q   <= asm_bits_d;
+      asm_shadow_q <= asm_shadow_d;
     end
   end
 
@@ -126,6 +133,7 @@ module egb_morph
         pend_word_q.row.last_word <= frame_last_x_q[COORD_W-1:WORD_SHIFT];
         pend_word_q.row.last_bit <= frame_last_x_q[WORD_SHIFT-1:0];
         pend_word_q.word <= cls_morph_pix.x[COORD_W-1:WORD_SHIFT];
+        pend_word_q.shadow <= asm_shadow_d;
         pend_word_q.bits <= asm_bits_d;
       end
     end
@@ -157,7 +165,7 @@ module egb_morph
     );
 
     egb_ram_1p #(
-        .WIDTH(HIST_W),
+        .WIDTH(LINE_RAM_W),
         .DEPTH(RAM_DEPTH)
     ) u_lines (
         .clk  (clk),
@@ -212,7 +220,8 @@ module egb_morph
     if (out_pop) begin
       ser_word_q <= out_pop_word;
     end else if (ser_take) begin
-      ser_word_q.bits <= {1'b0, ser_word_q.bits[WORD_PIX-1:1]};
+      ser_word_q.shadow <= {1'b0, ser_word_q.shadow[WORD_PIX-1:1]};
+      ser_word_q.bits   <= {1'b0, ser_word_q.bits[WORD_PIX-1:1]};
     end
   end
 
@@ -226,7 +235,13 @@ module egb_morph
       pix_d.eof = ser_line_end && ser_word_q.row.last;
       pix_d.x = {ser_word_q.word, ser_bit_q};
       pix_d.line = ser_word_q.row.line;
-      pix_d.cls = ser_word_q.bits[0] ? CLASS_FG : CLASS_BG;
+      if (ser_word_q.bits[0]) begin
+        pix_d.cls = CLASS_FG;
+      end else if (ser_word_q.shadow[0]) begin
+        pix_d.cls = CLASS_SHADOW;
+      end else begin
+        pix_d.cls = CLASS_BG;
+      end
     end
   end
 

@@ -6,23 +6,23 @@ module egb_morph_pass
     parameter  int unsigned RAM_DEPTH = 60,
     localparam int unsigned ADDR_W    = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    output logic                         in_ready,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    output logic                             in_ready,
     // words arrive in order, so their index is only checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_morph_word_t              in_word,
+    input  egb_morph_word_t                  in_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         out_valid,
-    input  logic                         out_ready,
-    output egb_morph_word_t              out_word,
-    output logic                         ram_req,
-    output logic                         ram_write,
-    output logic            [ADDR_W-1:0] ram_addr,
-    output logic            [HIST_W-1:0] ram_wdata,
-    input  logic            [HIST_W-1:0] ram_rdata,
-    output logic                         idle
+    output logic                             out_valid,
+    input  logic                             out_ready,
+    output egb_morph_word_t                  out_word,
+    output logic                             ram_req,
+    output logic                             ram_write,
+    output logic            [    ADDR_W-1:0] ram_addr,
+    output logic            [LINE_RAM_W-1:0] ram_wdata,
+    input  logic            [LINE_RAM_W-1:0] ram_rdata,
+    output logic                             idle
 );
 
   typedef enum logic [2:0] {
@@ -53,6 +53,12 @@ module egb_morph_pass
   logic [WORD_PIX-1:0] vert_q;
   logic [WORD_PIX-1:0] vert_prev_q;
   logic [1:0] tail_q;
+
+  // shadow bits, delayed to the center row
+  logic [WORD_PIX-1:0] in_shadow_q;
+  logic [SHADOW_HIST_W-1:0] shadow_lines_q;
+  logic [WORD_PIX-1:0] shadow_q;
+  logic [WORD_PIX-1:0] shadow_prev_q;
 
   logic out_valid_q;
   egb_morph_word_t out_word_q;
@@ -133,7 +139,9 @@ module egb_morph_pass
   assign ram_req = ((state_q == ST_READ) && (state_d == ST_LOAD)) || (state_q == ST_CALC);
   assign ram_write = (state_q == ST_CALC);
   assign ram_addr = ADDR_W'(word_q);
-  assign ram_wdata = {lines_q[HIST_W-WORD_PIX-1:0], in_bits_q};
+  assign ram_wdata = {
+    shadow_lines_q[SHADOW_HIST_W-WORD_PIX-1:0], in_shadow_q, lines_q[HIST_W-WORD_PIX-1:0], in_bits_q
+  };
 
   // vertical pass over the window, rows outside the frame are background
   assign window_line[0] = in_bits_q;
@@ -184,9 +192,10 @@ module egb_morph_pass
       out_word_d.cut = 1'b1;
       out_word_d.row.parity = in_word.row.parity;
     end else begin
-      out_word_d.row  = center_row;
+      out_word_d.row = center_row;
       out_word_d.word = (state_q == ST_LAST) ? word_q : word_q - 1'b1;
       out_word_d.bits = (state_q == ST_LAST) ? (horiz_bits & edge_mask_q) : horiz_bits;
+      out_word_d.shadow = (state_q == ST_LAST) ? (shadow_prev_q & edge_mask_q) : shadow_prev_q;
     end
   end
 
@@ -265,16 +274,20 @@ module egb_morph_pass
   // word datapath
   always_ff @(posedge clk) begin
     if ((state_q == ST_READ) && (state_d == ST_LOAD)) begin
-      in_bits_q <= hist_valid_q[0] ? in_word.bits : '0;
+      in_bits_q   <= hist_valid_q[0] ? in_word.bits : '0;
+      in_shadow_q <= hist_valid_q[0] ? in_word.shadow : '0;
     end
     if (state_q == ST_LOAD) begin
-      lines_q <= ram_rdata;
+      lines_q <= ram_rdata[HIST_W-1:0];
+      shadow_lines_q <= ram_rdata[HIST_W+:SHADOW_HIST_W];
     end
     if (state_q == ST_CALC) begin
-      vert_q <= vert_d;
+      vert_q   <= vert_d;
+      shadow_q <= size5_q ? shadow_lines_q[WORD_PIX+:WORD_PIX] : shadow_lines_q[WORD_PIX-1:0];
     end
     if ((state_q == ST_EMIT) && (state_d != ST_EMIT)) begin
       vert_prev_q <= vert_q;
+      shadow_prev_q <= shadow_q;
       tail_q <= (word_q == '0) ? 2'b00 : vert_prev_q[WORD_PIX-1-:2];
     end
   end

@@ -9,6 +9,9 @@ package egb_morph_pkg;
   localparam int unsigned HIST_LINES = 4;
   localparam int unsigned HIST_W = HIST_LINES * WORD_PIX;
   localparam int unsigned WINDOW_LINES = HIST_LINES + 1;
+  localparam int unsigned SHADOW_LINES = 2;
+  localparam int unsigned SHADOW_HIST_W = SHADOW_LINES * WORD_PIX;
+  localparam int unsigned LINE_RAM_W = HIST_W + SHADOW_HIST_W;
 
   // mask row as it passes between the passes
   typedef struct packed {
@@ -26,6 +29,7 @@ package egb_morph_pkg;
     logic                    cut;
     egb_morph_row_t          row;
     logic [WORD_INDEX_W-1:0] word;
+    logic [WORD_PIX-1:0]     shadow;
     logic [WORD_PIX-1:0]     bits;
   } egb_morph_word_t;
 

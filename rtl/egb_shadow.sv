@@ -188,7 +188,15 @@ module egb_shadow
 
   assign row_end = (col_q == last_x_q);
   assign word_end = row_end || (pos_q == WORD_POS_LAST);
-  assign word_cell = queue_q[0][pos_q];
+
+  always_comb begin
+    word_cell = '0;
+    for (int pos = 0; pos < WORD_PIX; pos++) begin
+      if (pos_q == WORD_POS_W'(pos)) begin
+        word_cell = queue_q[0][pos];
+      end
+    end
+  end
 
   always_comb begin
     state_d = state_q;

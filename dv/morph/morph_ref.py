@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Masks and their cleaned masks, by SciPy, for the morphology testbench."""
+"""Masks with shadow bits and their cleaned classes, by SciPy, for the morphology testbench."""
 
 import argparse
 
@@ -11,6 +11,28 @@ def cleaned(mask, size):
     structure = np.ones((size, size), dtype=bool)
     opened = ndimage.binary_opening(mask, structure=structure, border_value=0)
     return ndimage.binary_closing(opened, structure=structure, border_value=0)
+
+
+def classes(fg, pad, shadow, size):
+    """Class codes: 1 foreground where cleaned, 2 shadow, 0 background."""
+    expected = cleaned(fg & ~pad & ~shadow, size)
+    return np.where(expected, 1, np.where(shadow & ~pad, 2, 0))
+
+
+def random_shadow(rng, fg):
+    """Shadow bits, mostly in patches over foreground, a few anywhere."""
+    height, width = fg.shape
+    shadow = np.zeros_like(fg)
+    if rng.random() < 0.3:
+        return shadow
+    for _ in range(int(rng.integers(1, 8))):
+        h = int(rng.integers(2, max(3, height // 2)))
+        w = int(rng.integers(2, max(3, width // 3)))
+        y = int(rng.integers(0, height))
+        x = int(rng.integers(0, width))
+        shadow[y:y + h, x:x + w] = True
+    shadow &= fg | (rng.random(fg.shape) < 0.05)
+    return shadow
 
 
 def random_mask(rng, width, height):
@@ -32,15 +54,18 @@ def random_mask(rng, width, height):
     return fg, pad
 
 
-def write_frame(out, fg, pad, size, cut_at):
+def write_frame(out, fg, pad, size, cut_at, shadow=None):
+    """Input digits hold fg in bit 0, pad in bit 1 and shadow in bit 2."""
     height, width = fg.shape
-    expected = cleaned(fg & ~pad, size)
+    if shadow is None:
+        shadow = np.zeros_like(fg)
+    expected = classes(fg, pad, shadow, size)
     out.write(f"frame {width} {height} {size} {cut_at}\n")
-    symbols = np.array([["0", "1"], ["p", "P"]])
+    digits = fg.astype(int) | (pad.astype(int) << 1) | (shadow.astype(int) << 2)
     for y in range(height):
-        out.write("".join(symbols[pad[y].astype(int), fg[y].astype(int)]) + "\n")
+        out.write("".join(str(v) for v in digits[y]) + "\n")
     for y in range(height):
-        out.write("".join("1" if v else "0" for v in expected[y]) + "\n")
+        out.write("".join(str(v) for v in expected[y]) + "\n")
 
 
 def cut_point(rng, width, height):
@@ -115,9 +140,10 @@ def main():
                 # a full cut frame leaves set lines behind in the buffers
                 if rng.random() < 0.5:
                     fg[:] = True
-                write_frame(out, fg, pad, size, cut_point(rng, width, height))
+                write_frame(out, fg, pad, size, cut_point(rng, width, height),
+                            random_shadow(rng, fg))
             fg, pad = random_mask(rng, width, height)
-            write_frame(out, fg, pad, size, -1)
+            write_frame(out, fg, pad, size, -1, random_shadow(rng, fg))
 
 
 if __name__ == "__main__":

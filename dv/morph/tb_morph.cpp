@@ -23,6 +23,7 @@ struct Frame {
   long cut_at = -1;
   std::vector<uint8_t> fg;
   std::vector<uint8_t> pad;
+  std::vector<uint8_t> shadow;
   std::vector<uint8_t> expected;
 };
 
@@ -47,6 +48,7 @@ bool read_frames(const std::string& path, std::vector<Frame>& frames) {
     const std::size_t pixels = static_cast<std::size_t>(frame.width) * frame.height;
     frame.fg.resize(pixels);
     frame.pad.resize(pixels);
+    frame.shadow.resize(pixels);
     frame.expected.resize(pixels);
     for (int y = 0; y < frame.height; ++y) {
       if (!std::getline(in, line) || static_cast<int>(line.size()) != frame.width) {
@@ -56,12 +58,13 @@ bool read_frames(const std::string& path, std::vector<Frame>& frames) {
       for (int x = 0; x < frame.width; ++x) {
         const char c = line[x];
         const std::size_t i = static_cast<std::size_t>(y) * frame.width + x;
-        if (std::strchr("01pP", c) == nullptr) {
+        if (c < '0' || c > '7') {
           std::fprintf(stderr, "bad input symbol '%c'\n", c);
           return false;
         }
-        frame.fg[i] = (c == '1' || c == 'P');
-        frame.pad[i] = (c == 'p' || c == 'P');
+        frame.fg[i] = (c - '0') & 1;
+        frame.pad[i] = ((c - '0') >> 1) & 1;
+        frame.shadow[i] = ((c - '0') >> 2) & 1;
       }
     }
     for (int y = 0; y < frame.height; ++y) {
@@ -70,11 +73,11 @@ bool read_frames(const std::string& path, std::vector<Frame>& frames) {
         return false;
       }
       for (int x = 0; x < frame.width; ++x) {
-        if (line[x] != '0' && line[x] != '1') {
+        if (line[x] < '0' || line[x] > '2') {
           std::fprintf(stderr, "bad expected symbol '%c'\n", line[x]);
           return false;
         }
-        frame.expected[static_cast<std::size_t>(y) * frame.width + x] = line[x] == '1';
+        frame.expected[static_cast<std::size_t>(y) * frame.width + x] = line[x] - '0';
       }
     }
     frames.push_back(std::move(frame));
@@ -129,6 +132,7 @@ class Bench {
   long out_pos_ = 0;
   std::vector<uint64_t> eof_cycle_;
   long pixels_checked_ = 0;
+  long shadow_pixels_ = 0;
   long cut_pixels_ = 0;
 };
 
@@ -178,6 +182,7 @@ void Bench::drive_input() {
   if (in_marker_) {
     dut_->in_cut = 1;
     dut_->in_sof = dut_->in_eol = dut_->in_eof = dut_->in_pad = dut_->in_fg = 0;
+    dut_->in_shadow = 0;
     dut_->in_x = dut_->in_line = 0;
     return;
   }
@@ -191,6 +196,7 @@ void Bench::drive_input() {
   dut_->in_line = y;
   dut_->in_fg = frame.fg[in_pos_];
   dut_->in_pad = frame.pad[in_pos_];
+  dut_->in_shadow = frame.shadow[in_pos_];
   if (in_pos_ == 0) {
     if (parity) {
       dut_->snap_width1 = frame.width;
@@ -240,7 +246,7 @@ void Bench::check_output() {
     fail("frame %zu: flags sof %d eol %d eof %d at (%d, %d)", out_frame_, dut_->out_sof,
          dut_->out_eol, dut_->out_eof, x, y);
   }
-  const int cls = frame.expected[out_pos_] ? 1 : 0;
+  const int cls = frame.expected[out_pos_];
   if (dut_->out_cls != cls) {
     fail("frame %zu (%dx%d, %dx%d): class %d at (%d, %d), expected %d", out_frame_, frame.width,
          frame.height, frame.size, frame.size, dut_->out_cls, x, y, cls);
@@ -256,6 +262,7 @@ void Bench::check_output() {
     }
     ++cut_pixels_;
   }
+  if (dut_->out_cls == 2) ++shadow_pixels_;
   ++pixels_checked_;
   ++out_pos_;
   if (eof) {
@@ -387,8 +394,9 @@ bool Bench::run() {
 
   dut_->final();
   delete dut_;
-  std::printf("%zu frames, %ld pixels checked (%ld of cut frames), %" PRIu64 " cycles, %d errors\n",
-              frames_.size(), pixels_checked_, cut_pixels_, cycle_, errors_);
+  std::printf("%zu frames, %ld pixels checked (%ld shadow, %ld of cut frames), %" PRIu64
+              " cycles, %d errors\n",
+              frames_.size(), pixels_checked_, shadow_pixels_, cut_pixels_, cycle_, errors_);
   return errors_ == 0;
 }
 

@@ -14,6 +14,7 @@ module tb_morph_top
     input  logic [COORD_W-1:0] in_x,
     input  logic [COORD_W-1:0] in_line,
     input  logic               in_fg,
+    input  logic               in_shadow,
     input  logic [COORD_W-1:0] snap_width0,
     input  logic [COORD_W-1:0] snap_width1,
     input  logic [COORD_W-1:0] snap_height0,
@@ -47,6 +48,7 @@ module tb_morph_top
     in_pix.x = in_x;
     in_pix.line = in_line;
     in_pix.fg = in_fg;
+    in_pix.shadow = in_shadow;
     snap = '0;
     snap[0].cfg.width = snap_width0;
     snap[1].cfg.width = snap_width1;

@@ -152,7 +152,7 @@ module egb_morph_chk
       (morph_stats_pix.sof == ((out_x_q == '0) && (out_line_q == '0))) &&
       (morph_stats_pix.eol == (out_x_q == frame_head.width - 1'b1)) &&
       (morph_stats_pix.eof == (morph_stats_pix.eol && (out_line_q == frame_head.height - 1'b1))) &&
-      ((morph_stats_pix.cls == CLASS_BG) || (morph_stats_pix.cls == CLASS_FG)))
+      (morph_stats_pix.cls != 2'd3))
   else $error("output pixel out of place or with wrong flags");
 
   assert property (@(posedge clk) disable iff (!rst_n)
