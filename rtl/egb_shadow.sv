@@ -84,7 +84,7 @@ module egb_shadow
   logic [COORD_W-1:0] word_q;
   logic [OUT_COUNT_W-1:0] pending_q;
   logic credit;
-  logic pipe_busy;
+  logic pipe_empty_q;
   logic in_pixel_ok;
   logic in_cut_ok;
   logic issue_pixel;
@@ -172,9 +172,8 @@ module egb_shadow
 
   // issue conditions
   assign credit = (pending_q < OUT_COUNT_W'(OUT_DEPTH));
-  assign pipe_busy = |valid_q;
   assign in_pixel_ok = credit && (queue_count_q != '0)
-      && ((state_q == ST_FRAME) || ((state_q == ST_IDLE) && !pipe_busy));
+      && ((state_q == ST_FRAME) || ((state_q == ST_IDLE) && pipe_empty_q));
   assign in_cut_ok = credit && ((state_q == ST_FRAME) || (state_q == ST_IDLE));
   assign shadow_res_ready = res_shadow_result.cut ? in_cut_ok : in_pixel_ok;
 
@@ -406,8 +405,10 @@ module egb_shadow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      pipe_empty_q <= 1'b1;
     end else begin
       valid_q <= {valid_q[STAGES-1:1], issue_step || issue_cut || issue_flush};
+      pipe_empty_q <= (valid_q[STAGES-1:1] == '0) && !(issue_step || issue_cut || issue_flush);
     end
   end
 
@@ -560,6 +561,6 @@ module egb_shadow
 
   assign out_take = shadow_morph_valid && morph_shadow_ready;
 
-  assign shadow_idle = (state_q == ST_IDLE) && !pipe_busy && (pending_q == '0) && (out_count == '0);
+  assign shadow_idle = (state_q == ST_IDLE) && pipe_empty_q && (pending_q == '0) && (out_count == '0);
 
 endmodule
