@@ -37,19 +37,25 @@ endef
 
 $(foreach set,$(SHADOW_SETS),$(eval $(call SHADOW_SET,$(subst :, ,$(set)))))
 
+$(SHADOW_BUILD)/edges.txt: dv/shadow/shadow_ref.py
+	mkdir -p $(SHADOW_BUILD)
+	$(SHADOW_PYTHON) dv/shadow/shadow_ref.py --out $@ --seed 7 --edges
+
 $(SHADOW_BUILD)/timing.txt: dv/shadow/shadow_ref.py
 	mkdir -p $(SHADOW_BUILD)
 	$(SHADOW_PYTHON) dv/shadow/shadow_ref.py --out $@ --seed 4 --cuts 0 --runs $(SHADOW_TIMING_RUNS)
 
 # every run goes ahead so that all failures are listed
 .PHONY: test-shadow
-test-shadow: $(SHADOW_BUILD)/harness/Vtb_shadow_top $(SHADOW_BUILD)/timing.txt \
+test-shadow: $(SHADOW_BUILD)/harness/Vtb_shadow_top $(SHADOW_BUILD)/timing.txt $(SHADOW_BUILD)/edges.txt \
     $(foreach set,$(SHADOW_SETS),$(SHADOW_BUILD)/$(word 1,$(subst :, ,$(set))).txt)
 	@status=0; \
 	for run in "small +seed=1 +valid=70 +ready=70" \
 	    "small +seed=5 +valid=100 +ready=30 +verilator+rand+reset+2 +verilator+seed+5" \
 	    "mixed +seed=2 +valid=40 +ready=90 +verilator+rand+reset+2 +verilator+seed+2" \
 	    "mixed +seed=6 +valid=100 +ready=100" \
+	    "edges +seed=7 +valid=90 +ready=90 +verilator+rand+reset+2 +verilator+seed+7" \
+	    "edges +seed=8 +valid=100 +ready=100" \
 	    "wide +seed=3 +valid=80 +ready=80" "wide +seed=4 +valid=100 +ready=100" \
 	    "timing +timing"; do \
 	  set -- $$run; set=$$1; shift; \

@@ -160,6 +160,16 @@ def cut_point(rng, width, height):
     return int(rng.integers(1, width * height))
 
 
+def write_edge_cases(out, rng):
+    """Cuts around the one-line delay, back to back, and a marker with no pixel."""
+    for width, height in ((64, 32), (130, 33)):
+        for cut_at in (0, 1, width, width + 1, width + 2, 2 * width + 1, width * height - 1):
+            frame = random_frame(rng, width, height, *random_settings(rng))
+            write_frame(out, frame, cut_at)
+        frame = random_frame(rng, width, height, *random_settings(rng))
+        write_frame(out, frame, -1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -168,11 +178,16 @@ def main():
     parser.add_argument("--heights", default="32,33")
     parser.add_argument("--repeat", type=int, default=1)
     parser.add_argument("--cuts", type=int, default=3)
+    parser.add_argument("--edges", action="store_true", help="the fixed cut cases only")
     parser.add_argument("--runs", default="",
                         help="width:height:count,... in this order, instead of a shuffle")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
+    if args.edges:
+        with open(args.out, "w", encoding="ascii") as out:
+            write_edge_cases(out, rng)
+        return
     widths = [int(v) for v in args.widths.split(",")]
     heights = [int(v) for v in args.heights.split(",")]
     if args.runs:
