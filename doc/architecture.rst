@@ -249,3 +249,29 @@ It ignores the fence until it has once seen ``closed`` low after reset,
 because the fence's reset value would otherwise look like a closed frame 0.
 The ordering rules and the protocol model that checked them are in the
 interface specification (Model memory traffic).
+
+Shadow classifier
+-----------------
+
+``egb_shadow`` works on one window step per clock. A step is an input pixel,
+or after a frame's last beat one of the ``W + 1`` steps of the drain, which
+stand for a line below the frame and a column to its right. Each step reads
+the two lines above it from the line buffer, forms the column sums of luma
+and background mean, and shifts them into a three-column window whose center
+is one line and one pixel behind the step. The step that starts a line
+closes the window of the previous line's last pixel with an empty column.
+
+The line buffer is one ``egb_ram_1p`` of five-pixel words (three
+fakeram7_256x256 at ``MAX_WIDTH`` 3840). A queue of two words is read ahead of
+the steps, and each finished word is written back the clock after its last
+step has passed the chroma compare. Writes take the port first. Reads run at
+most two words ahead and writes trail by at most two, so a word is never read
+for the next line before its write at widths of 64 and more.
+
+The arithmetic takes eight stages after the step is issued: the upper column
+sum and the chroma difference, the column sum and its absolute value, the
+chroma limit and the window shift, two adds of the window sums, the two ratio
+products, the two compares, and the class into a 16-entry output FIFO. Steps
+issue only while the FIFO has room for every output in flight, so the
+pipeline itself never stalls. A frame's first beat waits until the previous
+frame has left the pipeline, because the frame settings are single registers.

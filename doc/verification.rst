@@ -35,6 +35,15 @@ Models
    * - tracker reference (``dv/tracker``)
      - a short Python computation of the tracker's formulas, used by the
        tracker's own testbench
+   * - shadow reference (``dv/shadow/shadow_ref.py``)
+     - a NumPy computation of the shadow classifier's window sums, ratio
+       bounds and chroma test, used by the classifier's own testbench. It was
+       written by the classifier's designer, so a misreading of the
+       specification shared by both would pass. The block model checks the
+       classifier at the top level once it is connected there.
+   * - morphology reference (``dv/morph/morph_ref.py``)
+     - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
+       the class rule of `Mask morphology`
    * - AXI4 memory (``dv/common/axi_mem.h``)
      - per-burst latency, random ready and valid deassertion on every
        channel, SLVERR and DECERR injection, protocol checks on the manager
@@ -71,6 +80,19 @@ Testbenches
      - illumination tracker
      - static, +30%, -30% and dark-walker scenes plus random frames against
        the Python reference and against the fixed-point tracker model
+   * - ``test-shadow``
+     - shadow classifier
+     - random results with patches whose luma and mean sit exactly on the
+       ratio limits and one LSB to either side, chroma samples near the
+       limit, mono and color, shadow off, padding, widths 64, 130 and 3840,
+       heights 32 and 33, cut frames followed by good frames, cuts around the
+       one-line delay and a marker with no pixel, random valid and ready
+       deassertion, back-to-back frames, and the drain and blanking bounds
+   * - ``test-morph``
+     - mask morphology
+     - random masks with shadow bits and padding, 3x3 and 5x5, widths 64,
+       65, 130 and 3840, cut frames and edge cases against SciPy, and the
+       drain and blanking bounds
    * - ``sweep``
      - fixed-point model
      - precision sweep against the double model at alpha 1/16, 1/32, 1/256
@@ -176,7 +198,7 @@ release. They are kept here so that they are written with those units.
   scene must all return to background.
 * Output noise on converged background at alpha 1/32 within 1.5 dB of the
   EMA floor.
-* Morphology output equal to SciPy's binary opening and closing.
+* Morphology and shadow classes at the top level against the block model.
 * Zone and tile counts against the model, and the zone bank swap against an
   APB read.
 
