@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cstdint>
+#include <cstdio>
+#include <cstdlib>
 
 #include "egb_model.h"
 
@@ -165,6 +167,10 @@ PixModel update_pixel(const FrameConstants& k,
   normal[1] = std::min(normal[1], kWeightOne - normal[0]);
   normal[2] = kWeightOne - normal[0] - normal[1];
 
+  // sort on the variance that slots 1 and 2 store
+  int64_t coarse[3];
+  for (int i = 0; i < 3; ++i) coarse[i] = clamp(rne(var[i], 5), k.vfloor2, k.vceil2);
+
   int rank[3] = {0, 0, 0};
   for (int a = 0; a < 3; ++a) {
     for (int b = a + 1; b < 3; ++b) {
@@ -172,7 +178,8 @@ PixModel update_pixel(const FrameConstants& k,
       if (normal[a] == 0 && normal[b] > 0) {
         b_first = true;
       } else if (normal[a] != 0 && normal[b] != 0) {
-        b_first = normal[b] * normal[b] * var[a] > normal[a] * normal[a] * var[b];
+        b_first = normal[b] * normal[b] * coarse[a] >
+                  normal[a] * normal[a] * coarse[b];
       }
       if (b_first) {
         ++rank[a];
@@ -186,8 +193,7 @@ PixModel update_pixel(const FrameConstants& k,
   for (int i = 0; i < 3; ++i) {
     uint32_t narrow_mean = static_cast<uint32_t>(
         std::min<int64_t>(rne(mean[i], 6), 4095));
-    uint32_t narrow_var =
-        static_cast<uint32_t>(clamp(rne(var[i], 5), k.vfloor2, k.vceil2));
+    uint32_t narrow_var = static_cast<uint32_t>(coarse[i]);
     switch (rank[i]) {
       case 0:
         out.w0 = static_cast<uint32_t>(normal[i]);
@@ -242,6 +248,24 @@ uint32_t reciprocal(uint32_t index) {
     ++quotient;
   }
   return static_cast<uint32_t>(quotient);
+}
+
+bool record_in_order(const Config& cfg, const PixModel& pix) {
+  const FrameConstants k = frame_constants(cfg);
+  const int64_t sum = static_cast<int64_t>(pix.w0) + pix.w1;
+  const int64_t weight[3] = {pix.w0, pix.w1,
+                             sum > kWeightOne ? 0 : kWeightOne - sum};
+  const int64_t coarse[3] = {clamp(rne(pix.var0, 5), k.vfloor2, k.vceil2),
+                             pix.var1, pix.var2};
+  for (int r = 0; r < 2; ++r) {
+    if (weight[r + 1] == 0) continue;
+    if (weight[r] == 0) return false;
+    if (weight[r + 1] * weight[r + 1] * coarse[r] >
+        weight[r] * weight[r] * coarse[r + 1]) {
+      return false;
+    }
+  }
+  return true;
 }
 
 PairOut process_pair(const Config& cfg, const PixelIn pix[2],
@@ -349,6 +373,12 @@ PairOut process_pair(const Config& cfg, const PixelIn pix[2],
 
     out.rec.pix[p] = update_pixel(k, w, c, pix[p].luma,
                                   learn[p] ? rate : 0, learn[p]);
+    if (!record_in_order(cfg, out.rec.pix[p])) {
+      std::fprintf(stderr,
+                   "engine model: line %u x %u written out of order\n",
+                   pix[p].line, pix[p].x);
+      std::abort();
+    }
   }
 
   int64_t new_cb = cb;

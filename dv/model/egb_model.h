@@ -194,6 +194,10 @@ WbRec cut_wb(const PixelIn& marker);
 Result cut_result(const Config& cfg, bool parity, uint32_t line);
 TrackSample cut_sample(bool parity, uint32_t line);
 
+// the order rule of a written record, slot 0 read at the precision of
+// slots 1 and 2
+bool record_in_order(const Config& cfg, const PixModel& pix);
+
 // fixed-point tables of the engine
 uint32_t fast_rate(uint32_t count);        // F[n]
 uint32_t reciprocal(uint32_t index);       // R[j]
