@@ -30,10 +30,10 @@ module egb_engine
     output logic                    eng_regs_read_error
 );
 
-  localparam int unsigned MATCH_STAGE = 8;
+  localparam int unsigned MATCH_STAGE = 9;
   localparam int unsigned OUT_STAGE = MATCH_STAGE + 1;
-  localparam int unsigned SORT_STAGE = 20;
-  localparam int unsigned PACK_STAGE = 24;
+  localparam int unsigned SORT_STAGE = 21;
+  localparam int unsigned PACK_STAGE = 27;
   localparam int unsigned LAST_STAGE = PACK_STAGE + 1;
   localparam int unsigned WB_CREDIT_W = $clog2(WB_CREDITS + 1);
   localparam int unsigned OUT_CREDIT_W = $clog2(OUT_CREDITS + 1);
@@ -423,59 +423,59 @@ module egb_engine
 
   // datapath
   logic [ALPHA_W-1:0] match_chroma_rate_s2;
-  egb_engine_comp_t [SLOTS-1:0] match_update_comp_s9;
-  logic match_update_matched_s9;
-  logic [1:0] match_update_slot_s9;
-  logic [ALPHA_W-1:0] match_update_rate_s9;
-  logic signed [UPD_DIST_W-1:0] match_update_dist_s9;
-  logic [VAR_ERR_W-1:0] match_update_dist2_s9;
-  logic match_top_bg_s8;
-  logic match_top_matched_s8;
-  logic [1:0] match_top_slot_s8;
-  logic [RES_MU_W-1:0] match_top_mu_rank0_s8;
-  logic [RES_MU_W-1:0] match_top_mu_match_s8;
-  logic [CONF_W-1:0] match_top_confidence_s8;
-  logic [PIX_W-1:0] match_top_trk_mu0_s8;
-  logic match_top_w0_stable_s8;
-  logic chroma_top_fg_s8;
-  logic [RES_MU_W-1:0] chroma_top_cb_result_s8;
-  logic [RES_MU_W-1:0] chroma_top_cr_result_s8;
-  logic [CMU_W-1:0] chroma_top_cb_keep_s8;
-  logic [CMU_W-1:0] chroma_top_cr_keep_s8;
-  logic [CMU_W-1:0] chroma_top_cb_learn_s8;
-  logic [CMU_W-1:0] chroma_top_cr_learn_s8;
-  egb_engine_comp_t [SLOTS-1:0] update_sort_comp_s20;
-  egb_pix_model_t sort_top_model_s24;
+  egb_engine_comp_t [SLOTS-1:0] match_update_comp_s10;
+  logic match_update_matched_s10;
+  logic [1:0] match_update_slot_s10;
+  logic [ALPHA_W-1:0] match_update_rate_s10;
+  logic signed [UPD_DIST_W-1:0] match_update_dist_s10;
+  logic [VAR_ERR_W-1:0] match_update_dist2_s10;
+  logic match_top_bg_s9;
+  logic match_top_matched_s9;
+  logic [1:0] match_top_slot_s9;
+  logic [RES_MU_W-1:0] match_top_mu_rank0_s9;
+  logic [RES_MU_W-1:0] match_top_mu_match_s9;
+  logic [CONF_W-1:0] match_top_confidence_s9;
+  logic [PIX_W-1:0] match_top_trk_mu0_s9;
+  logic match_top_w0_stable_s9;
+  logic chroma_top_fg_s9;
+  logic [RES_MU_W-1:0] chroma_top_cb_result_s9;
+  logic [RES_MU_W-1:0] chroma_top_cr_result_s9;
+  logic [CMU_W-1:0] chroma_top_cb_keep_s9;
+  logic [CMU_W-1:0] chroma_top_cr_keep_s9;
+  logic [CMU_W-1:0] chroma_top_cb_learn_s9;
+  logic [CMU_W-1:0] chroma_top_cr_learn_s9;
+  egb_engine_comp_t [SLOTS-1:0] update_sort_comp_s21;
+  egb_pix_model_t sort_top_model_s27;
   logic learn_s0;
 
   assign learn_s0 = beat_s0.odd ? pair_s0.learn_odd : pair_s0.learn_even;
 
   egb_engine_match u_match (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .frame_const            (const_q),
-      .top_match_valid_s0     (valid_s0),
-      .top_match_parity_s0    (beat_s0.pix.parity),
-      .top_match_learn_s0     (learn_s0),
-      .top_match_luma_s0      (beat_s0.pix.luma),
-      .top_match_model_s0     (model_s0),
-      .top_match_count_s0     (pair_s0.count),
-      .top_match_gain_s0      (gain_s0),
-      .match_chroma_rate_s2   (match_chroma_rate_s2),
-      .match_update_comp_s9   (match_update_comp_s9),
-      .match_update_matched_s9(match_update_matched_s9),
-      .match_update_slot_s9   (match_update_slot_s9),
-      .match_update_rate_s9   (match_update_rate_s9),
-      .match_update_dist_s9   (match_update_dist_s9),
-      .match_update_dist2_s9  (match_update_dist2_s9),
-      .match_top_bg_s8        (match_top_bg_s8),
-      .match_top_matched_s8   (match_top_matched_s8),
-      .match_top_slot_s8      (match_top_slot_s8),
-      .match_top_mu_rank0_s8  (match_top_mu_rank0_s8),
-      .match_top_mu_match_s8  (match_top_mu_match_s8),
-      .match_top_confidence_s8(match_top_confidence_s8),
-      .match_top_trk_mu0_s8   (match_top_trk_mu0_s8),
-      .match_top_w0_stable_s8 (match_top_w0_stable_s8)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .frame_const             (const_q),
+      .top_match_valid_s0      (valid_s0),
+      .top_match_parity_s0     (beat_s0.pix.parity),
+      .top_match_learn_s0      (learn_s0),
+      .top_match_luma_s0       (beat_s0.pix.luma),
+      .top_match_model_s0      (model_s0),
+      .top_match_count_s0      (pair_s0.count),
+      .top_match_gain_s0       (gain_s0),
+      .match_chroma_rate_s2    (match_chroma_rate_s2),
+      .match_update_comp_s10   (match_update_comp_s10),
+      .match_update_matched_s10(match_update_matched_s10),
+      .match_update_slot_s10   (match_update_slot_s10),
+      .match_update_rate_s10   (match_update_rate_s10),
+      .match_update_dist_s10   (match_update_dist_s10),
+      .match_update_dist2_s10  (match_update_dist2_s10),
+      .match_top_bg_s9         (match_top_bg_s9),
+      .match_top_matched_s9    (match_top_matched_s9),
+      .match_top_slot_s9       (match_top_slot_s9),
+      .match_top_mu_rank0_s9   (match_top_mu_rank0_s9),
+      .match_top_mu_match_s9   (match_top_mu_match_s9),
+      .match_top_confidence_s9 (match_top_confidence_s9),
+      .match_top_trk_mu0_s9    (match_top_trk_mu0_s9),
+      .match_top_w0_stable_s9  (match_top_w0_stable_s9)
   );
 
   egb_engine_chroma u_chroma (
@@ -493,13 +493,13 @@ module egb_engine
       .top_chroma_sample_cr_s0(pair_s0.sample_cr),
       .top_chroma_gain_s0     (gain_s0),
       .match_chroma_rate_s2   (match_chroma_rate_s2),
-      .chroma_top_fg_s8       (chroma_top_fg_s8),
-      .chroma_top_cb_result_s8(chroma_top_cb_result_s8),
-      .chroma_top_cr_result_s8(chroma_top_cr_result_s8),
-      .chroma_top_cb_keep_s8  (chroma_top_cb_keep_s8),
-      .chroma_top_cr_keep_s8  (chroma_top_cr_keep_s8),
-      .chroma_top_cb_learn_s8 (chroma_top_cb_learn_s8),
-      .chroma_top_cr_learn_s8 (chroma_top_cr_learn_s8)
+      .chroma_top_fg_s9       (chroma_top_fg_s9),
+      .chroma_top_cb_result_s9(chroma_top_cb_result_s9),
+      .chroma_top_cr_result_s9(chroma_top_cr_result_s9),
+      .chroma_top_cb_keep_s9  (chroma_top_cb_keep_s9),
+      .chroma_top_cr_keep_s9  (chroma_top_cr_keep_s9),
+      .chroma_top_cb_learn_s9 (chroma_top_cb_learn_s9),
+      .chroma_top_cr_learn_s9 (chroma_top_cr_learn_s9)
   );
 
   // beat fields up to the match stage
@@ -527,89 +527,89 @@ module egb_engine
     end
   end
 
-  // stage 9: results, tracker sample, chroma choice
-  egb_engine_beat_t beat_s8;
-  logic bg_s9;
-  logic chroma_learn_s8;
-  egb_result_t result_s8;
-  egb_track_sample_t sample_s8;
-  egb_engine_tail_t tail_s8;
+  // stage 10: results, tracker sample, chroma choice
+  egb_engine_beat_t beat_s9;
+  logic bg_s10;
+  logic chroma_learn_s9;
+  egb_result_t result_s9;
+  egb_track_sample_t sample_s9;
+  egb_engine_tail_t tail_s9;
 
-  assign beat_s8 = beat_head_q[MATCH_STAGE];
+  assign beat_s9 = beat_head_q[MATCH_STAGE];
 
   // the even pixel of a pair is always one stage ahead of its odd pixel
-  assign chroma_learn_s8 = beat_s8.odd && const_q[beat_s8.pix.parity].color && pair_head_q[MATCH_STAGE].learn_even
-      && pair_head_q[MATCH_STAGE].learn_odd && bg_s9 && match_top_bg_s8;
+  assign chroma_learn_s9 = beat_s9.odd && const_q[beat_s9.pix.parity].color && pair_head_q[MATCH_STAGE].learn_even
+      && pair_head_q[MATCH_STAGE].learn_odd && bg_s10 && match_top_bg_s9;
 
   always_comb begin
-    result_s8 = '0;
-    result_s8.cut = beat_s8.pix.cut;
-    result_s8.sof = beat_s8.pix.sof;
-    result_s8.eol = beat_s8.pix.eol;
-    result_s8.eof = beat_s8.pix.eof;
-    result_s8.parity = beat_s8.pix.parity;
-    result_s8.line = beat_s8.pix.line;
-    sample_s8 = '0;
-    sample_s8.cut = beat_s8.pix.cut;
-    sample_s8.sof = beat_s8.pix.sof;
-    sample_s8.eof = beat_s8.pix.eof;
-    sample_s8.parity = beat_s8.pix.parity;
-    sample_s8.line = beat_s8.pix.line;
-    if (beat_s8.pix.cut) begin
-      result_s8.x = const_q[beat_s8.pix.parity].width;
+    result_s9 = '0;
+    result_s9.cut = beat_s9.pix.cut;
+    result_s9.sof = beat_s9.pix.sof;
+    result_s9.eol = beat_s9.pix.eol;
+    result_s9.eof = beat_s9.pix.eof;
+    result_s9.parity = beat_s9.pix.parity;
+    result_s9.line = beat_s9.pix.line;
+    sample_s9 = '0;
+    sample_s9.cut = beat_s9.pix.cut;
+    sample_s9.sof = beat_s9.pix.sof;
+    sample_s9.eof = beat_s9.pix.eof;
+    sample_s9.parity = beat_s9.pix.parity;
+    sample_s9.line = beat_s9.pix.line;
+    if (beat_s9.pix.cut) begin
+      result_s9.x = const_q[beat_s9.pix.parity].width;
     end else begin
-      result_s8.pad = beat_s8.pix.pad;
-      result_s8.zone_hit = beat_s8.pix.zone_hit;
-      result_s8.x = beat_s8.pix.x;
-      result_s8.luma = beat_s8.pix.luma;
-      result_s8.chroma = beat_s8.pix.chroma;
-      sample_s8.luma = beat_s8.pix.luma;
+      result_s9.pad = beat_s9.pix.pad;
+      result_s9.zone_hit = beat_s9.pix.zone_hit;
+      result_s9.x = beat_s9.pix.x;
+      result_s9.luma = beat_s9.pix.luma;
+      result_s9.chroma = beat_s9.pix.chroma;
+      sample_s9.luma = beat_s9.pix.luma;
       if (pair_head_q[MATCH_STAGE].init) begin
-        result_s8.fg = 1'b0;
-        result_s8.matched = !beat_s8.pix.pad;
-        result_s8.match_rank = 2'd0;
-        result_s8.mu_match = RES_MU_W'(beat_s8.pix.luma) << RES_MU_FRAC;
-        result_s8.mu_rank0 = RES_MU_W'(beat_s8.pix.luma) << RES_MU_FRAC;
-        result_s8.cmu_cb = RES_MU_W'(pair_head_q[MATCH_STAGE].sample_cb) << RES_MU_FRAC;
-        result_s8.cmu_cr = RES_MU_W'(pair_head_q[MATCH_STAGE].sample_cr) << RES_MU_FRAC;
-        result_s8.confidence = beat_s8.pix.pad ? '0 : CONF_FULL;
-        sample_s8.mu0 = beat_s8.pix.luma;
-        sample_s8.stable = 1'b0;
+        result_s9.fg = 1'b0;
+        result_s9.matched = !beat_s9.pix.pad;
+        result_s9.match_rank = 2'd0;
+        result_s9.mu_match = RES_MU_W'(beat_s9.pix.luma) << RES_MU_FRAC;
+        result_s9.mu_rank0 = RES_MU_W'(beat_s9.pix.luma) << RES_MU_FRAC;
+        result_s9.cmu_cb = RES_MU_W'(pair_head_q[MATCH_STAGE].sample_cb) << RES_MU_FRAC;
+        result_s9.cmu_cr = RES_MU_W'(pair_head_q[MATCH_STAGE].sample_cr) << RES_MU_FRAC;
+        result_s9.confidence = beat_s9.pix.pad ? '0 : CONF_FULL;
+        sample_s9.mu0 = beat_s9.pix.luma;
+        sample_s9.stable = 1'b0;
       end else begin
-        result_s8.fg = !beat_s8.pix.pad && (!match_top_bg_s8 || chroma_top_fg_s8);
-        result_s8.matched = match_top_matched_s8;
-        result_s8.match_rank = match_top_slot_s8;
-        result_s8.mu_match = match_top_mu_match_s8;
-        result_s8.mu_rank0 = match_top_mu_rank0_s8;
-        result_s8.cmu_cb = chroma_top_cb_result_s8;
-        result_s8.cmu_cr = chroma_top_cr_result_s8;
-        result_s8.confidence = match_top_confidence_s8;
-        sample_s8.mu0 = match_top_trk_mu0_s8;
-        sample_s8.stable = !beat_s8.pix.pad && !beat_s8.pix.freeze && match_top_w0_stable_s8
-            && (beat_s8.pix.luma != '0) && (beat_s8.pix.luma != PIX_MAX)
-            && (match_top_trk_mu0_s8 != '0) && (match_top_trk_mu0_s8 != PIX_MAX);
+        result_s9.fg = !beat_s9.pix.pad && (!match_top_bg_s9 || chroma_top_fg_s9);
+        result_s9.matched = match_top_matched_s9;
+        result_s9.match_rank = match_top_slot_s9;
+        result_s9.mu_match = match_top_mu_match_s9;
+        result_s9.mu_rank0 = match_top_mu_rank0_s9;
+        result_s9.cmu_cb = chroma_top_cb_result_s9;
+        result_s9.cmu_cr = chroma_top_cr_result_s9;
+        result_s9.confidence = match_top_confidence_s9;
+        sample_s9.mu0 = match_top_trk_mu0_s9;
+        sample_s9.stable = !beat_s9.pix.pad && !beat_s9.pix.freeze && match_top_w0_stable_s9
+            && (beat_s9.pix.luma != '0) && (beat_s9.pix.luma != PIX_MAX)
+            && (match_top_trk_mu0_s9 != '0) && (match_top_trk_mu0_s9 != PIX_MAX);
       end
     end
   end
 
   always_comb begin
-    tail_s8.cut = beat_s8.pix.cut;
-    tail_s8.odd = beat_s8.odd;
-    tail_s8.phantom = beat_s8.phantom;
-    tail_s8.sof = beat_s8.pix.sof;
-    tail_s8.eol = beat_s8.pix.eol;
-    tail_s8.eof = beat_s8.pix.eof;
-    tail_s8.parity = beat_s8.pix.parity;
-    tail_s8.line = beat_s8.pix.line;
-    tail_s8.init = pair_head_q[MATCH_STAGE].init;
-    tail_s8.pad = beat_s8.pix.pad;
-    tail_s8.luma = beat_s8.pix.luma;
-    tail_s8.count_next = pair_head_q[MATCH_STAGE].count_next;
-    tail_s8.pad_any = pair_head_q[MATCH_STAGE].pad_any;
-    tail_s8.sample_cb = pair_head_q[MATCH_STAGE].sample_cb;
-    tail_s8.sample_cr = pair_head_q[MATCH_STAGE].sample_cr;
-    tail_s8.cb = chroma_learn_s8 ? chroma_top_cb_learn_s8 : chroma_top_cb_keep_s8;
-    tail_s8.cr = chroma_learn_s8 ? chroma_top_cr_learn_s8 : chroma_top_cr_keep_s8;
+    tail_s9.cut = beat_s9.pix.cut;
+    tail_s9.odd = beat_s9.odd;
+    tail_s9.phantom = beat_s9.phantom;
+    tail_s9.sof = beat_s9.pix.sof;
+    tail_s9.eol = beat_s9.pix.eol;
+    tail_s9.eof = beat_s9.pix.eof;
+    tail_s9.parity = beat_s9.pix.parity;
+    tail_s9.line = beat_s9.pix.line;
+    tail_s9.init = pair_head_q[MATCH_STAGE].init;
+    tail_s9.pad = beat_s9.pix.pad;
+    tail_s9.luma = beat_s9.pix.luma;
+    tail_s9.count_next = pair_head_q[MATCH_STAGE].count_next;
+    tail_s9.pad_any = pair_head_q[MATCH_STAGE].pad_any;
+    tail_s9.sample_cb = pair_head_q[MATCH_STAGE].sample_cb;
+    tail_s9.sample_cr = pair_head_q[MATCH_STAGE].sample_cr;
+    tail_s9.cb = chroma_learn_s9 ? chroma_top_cb_learn_s9 : chroma_top_cb_keep_s9;
+    tail_s9.cr = chroma_learn_s9 ? chroma_top_cr_learn_s9 : chroma_top_cr_keep_s9;
   end
 
   logic out_valid_q;
@@ -621,16 +621,16 @@ module egb_engine
       out_valid_q <= 1'b0;
       trk_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= valid_head_q[MATCH_STAGE] && !beat_s8.phantom;
-      trk_valid_q <= valid_head_q[MATCH_STAGE] && !beat_s8.phantom;
+      out_valid_q <= valid_head_q[MATCH_STAGE] && !beat_s9.phantom;
+      trk_valid_q <= valid_head_q[MATCH_STAGE] && !beat_s9.phantom;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_head_q[MATCH_STAGE]) begin
-      result_q <= result_s8;
-      sample_q <= sample_s8;
-      bg_s9 <= match_top_bg_s8;
+      result_q <= result_s9;
+      sample_q <= sample_s9;
+      bg_s10   <= match_top_bg_s9;
     end
   end
 
@@ -653,7 +653,7 @@ module egb_engine
 
   always_ff @(posedge clk) begin
     if (valid_head_q[MATCH_STAGE]) begin
-      tail_q[OUT_STAGE] <= tail_s8;
+      tail_q[OUT_STAGE] <= tail_s9;
     end
     for (int stage = OUT_STAGE + 1; stage <= PACK_STAGE; stage++) begin
       if (valid_tail_q[stage-1]) begin
@@ -663,57 +663,57 @@ module egb_engine
   end
 
   egb_engine_update u_update (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .frame_const            (const_q),
-      .top_update_valid_s9    (valid_tail_q[OUT_STAGE]),
-      .top_update_parity_s9   (tail_q[OUT_STAGE].parity),
-      .match_update_comp_s9   (match_update_comp_s9),
-      .match_update_matched_s9(match_update_matched_s9),
-      .match_update_slot_s9   (match_update_slot_s9),
-      .match_update_rate_s9   (match_update_rate_s9),
-      .match_update_dist_s9   (match_update_dist_s9),
-      .match_update_dist2_s9  (match_update_dist2_s9),
-      .update_sort_comp_s20   (update_sort_comp_s20)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .frame_const             (const_q),
+      .top_update_valid_s10    (valid_tail_q[OUT_STAGE]),
+      .top_update_parity_s10   (tail_q[OUT_STAGE].parity),
+      .match_update_comp_s10   (match_update_comp_s10),
+      .match_update_matched_s10(match_update_matched_s10),
+      .match_update_slot_s10   (match_update_slot_s10),
+      .match_update_rate_s10   (match_update_rate_s10),
+      .match_update_dist_s10   (match_update_dist_s10),
+      .match_update_dist2_s10  (match_update_dist2_s10),
+      .update_sort_comp_s21    (update_sort_comp_s21)
   );
 
   egb_engine_sort u_sort (
       .clk                 (clk),
       .rst_n               (rst_n),
       .frame_const         (const_q),
-      .top_sort_valid_s20  (valid_tail_q[SORT_STAGE]),
-      .top_sort_parity_s20 (tail_q[SORT_STAGE].parity),
-      .update_sort_comp_s20(update_sort_comp_s20),
-      .sort_top_model_s24  (sort_top_model_s24)
+      .top_sort_valid_s21  (valid_tail_q[SORT_STAGE]),
+      .top_sort_parity_s21 (tail_q[SORT_STAGE].parity),
+      .update_sort_comp_s21(update_sort_comp_s21),
+      .sort_top_model_s27  (sort_top_model_s27)
   );
 
-  // stage 25: record assembly
-  egb_pix_model_t model_s24;
-  logic [CMU_W-1:0] cb_s24;
-  logic [CMU_W-1:0] cr_s24;
-  logic [COUNT_W-1:0] count_s24;
+  // stage 28: record assembly
+  egb_pix_model_t model_s27;
+  logic [CMU_W-1:0] cb_s27;
+  logic [CMU_W-1:0] cr_s27;
+  logic [COUNT_W-1:0] count_s27;
   egb_pix_model_t even_model_q;
   logic even_sof_q;
 
 
   always_comb begin
-    model_s24 = sort_top_model_s24;
-    cb_s24 = tail_q[PACK_STAGE].cb;
-    cr_s24 = tail_q[PACK_STAGE].cr;
-    count_s24 = tail_q[PACK_STAGE].count_next;
+    model_s27 = sort_top_model_s27;
+    cb_s27 = tail_q[PACK_STAGE].cb;
+    cr_s27 = tail_q[PACK_STAGE].cr;
+    count_s27 = tail_q[PACK_STAGE].count_next;
     if (tail_q[PACK_STAGE].init) begin
-      model_s24 = '0;
-      model_s24.w0 = WEIGHT_ONE;
-      model_s24.mu0 = MU0_W'(tail_q[PACK_STAGE].luma) << MU0_FRAC;
-      model_s24.var0 = const_q[tail_q[PACK_STAGE].parity].var_init;
-      cb_s24 = CMU_W'(tail_q[PACK_STAGE].sample_cb) << CMU_FRAC;
-      cr_s24 = CMU_W'(tail_q[PACK_STAGE].sample_cr) << CMU_FRAC;
+      model_s27 = '0;
+      model_s27.w0 = WEIGHT_ONE;
+      model_s27.mu0 = MU0_W'(tail_q[PACK_STAGE].luma) << MU0_FRAC;
+      model_s27.var0 = const_q[tail_q[PACK_STAGE].parity].var_init;
+      cb_s27 = CMU_W'(tail_q[PACK_STAGE].sample_cb) << CMU_FRAC;
+      cr_s27 = CMU_W'(tail_q[PACK_STAGE].sample_cr) << CMU_FRAC;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_tail_q[PACK_STAGE] && !tail_q[PACK_STAGE].odd && !tail_q[PACK_STAGE].cut) begin
-      even_model_q <= model_s24;
+      even_model_q <= model_s27;
       even_sof_q   <= tail_q[PACK_STAGE].sof;
     end
   end
@@ -741,10 +741,10 @@ module egb_engine
         wb_rec_q.sof <= tail_q[PACK_STAGE].sof;
       end else begin
         wb_rec_q.sof <= even_sof_q;
-        wb_rec_q.rec.count <= count_s24;
-        wb_rec_q.rec.cb <= cb_s24;
-        wb_rec_q.rec.cr <= cr_s24;
-        wb_rec_q.rec.pix1 <= model_s24;
+        wb_rec_q.rec.count <= count_s27;
+        wb_rec_q.rec.cb <= cb_s27;
+        wb_rec_q.rec.cr <= cr_s27;
+        wb_rec_q.rec.pix1 <= model_s27;
         wb_rec_q.rec.pix0 <= even_model_q;
       end
     end

@@ -16,13 +16,13 @@ module egb_engine_chroma
     input  logic              [   PIX_W-1:0] top_chroma_sample_cr_s0,
     input  logic              [  GAIN_W-1:0] top_chroma_gain_s0,
     input  logic              [ ALPHA_W-1:0] match_chroma_rate_s2,
-    output logic                             chroma_top_fg_s8,
-    output logic              [RES_MU_W-1:0] chroma_top_cb_result_s8,
-    output logic              [RES_MU_W-1:0] chroma_top_cr_result_s8,
-    output logic              [   CMU_W-1:0] chroma_top_cb_keep_s8,
-    output logic              [   CMU_W-1:0] chroma_top_cr_keep_s8,
-    output logic              [   CMU_W-1:0] chroma_top_cb_learn_s8,
-    output logic              [   CMU_W-1:0] chroma_top_cr_learn_s8
+    output logic                             chroma_top_fg_s9,
+    output logic              [RES_MU_W-1:0] chroma_top_cb_result_s9,
+    output logic              [RES_MU_W-1:0] chroma_top_cr_result_s9,
+    output logic              [   CMU_W-1:0] chroma_top_cb_keep_s9,
+    output logic              [   CMU_W-1:0] chroma_top_cr_keep_s9,
+    output logic              [   CMU_W-1:0] chroma_top_cb_learn_s9,
+    output logic              [   CMU_W-1:0] chroma_top_cr_learn_s9
 );
 
   localparam int unsigned GAIN_PROD_W = COFF_W + GAIN_W;
@@ -34,13 +34,13 @@ module egb_engine_chroma
   localparam logic signed [SCALED_W-1:0] OFFSET_MIN = -$signed(SCALED_W'(CMU_ZERO));
   localparam logic signed [SCALED_W-1:0] OFFSET_MAX = $signed(SCALED_W'(CMU_MAX - CMU_ZERO));
 
-  logic [6:0] valid_pipe_q;
+  logic [7:0] valid_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe_q <= '0;
     end else begin
-      valid_pipe_q <= {valid_pipe_q[5:0], top_chroma_valid_s0};
+      valid_pipe_q <= {valid_pipe_q[6:0], top_chroma_valid_s0};
     end
   end
 
@@ -307,27 +307,48 @@ module egb_engine_chroma
   end
 
   // stage 8: clamp of the learned means
+  logic fg_s8;
+  logic [RES_MU_W-1:0] cb_result_s8;
+  logic [RES_MU_W-1:0] cr_result_s8;
+  logic [CMU_W-1:0] cb_keep_s8;
+  logic [CMU_W-1:0] cr_keep_s8;
+  logic [CMU_W-1:0] cb_learn_s8;
+  logic [CMU_W-1:0] cr_learn_s8;
+
   always_ff @(posedge clk) begin
     if (valid_pipe_q[6]) begin
-      chroma_top_fg_s8 <= fg_s7;
-      chroma_top_cb_result_s8 <= cb_result_s7;
-      chroma_top_cr_result_s8 <= cr_result_s7;
-      chroma_top_cb_keep_s8 <= cb_mean_s7;
-      chroma_top_cr_keep_s8 <= cr_mean_s7;
+      fg_s8 <= fg_s7;
+      cb_result_s8 <= cb_result_s7;
+      cr_result_s8 <= cr_result_s7;
+      cb_keep_s8 <= cb_mean_s7;
+      cr_keep_s8 <= cr_mean_s7;
       if (cb_next_s7 < 0) begin
-        chroma_top_cb_learn_s8 <= '0;
+        cb_learn_s8 <= '0;
       end else if (cb_next_s7 > $signed((CSTEP_W - RATE_FRAC + 2)'(CMU_MAX))) begin
-        chroma_top_cb_learn_s8 <= CMU_MAX;
+        cb_learn_s8 <= CMU_MAX;
       end else begin
-        chroma_top_cb_learn_s8 <= cb_next_s7[CMU_W-1:0];
+        cb_learn_s8 <= cb_next_s7[CMU_W-1:0];
       end
       if (cr_next_s7 < 0) begin
-        chroma_top_cr_learn_s8 <= '0;
+        cr_learn_s8 <= '0;
       end else if (cr_next_s7 > $signed((CSTEP_W - RATE_FRAC + 2)'(CMU_MAX))) begin
-        chroma_top_cr_learn_s8 <= CMU_MAX;
+        cr_learn_s8 <= CMU_MAX;
       end else begin
-        chroma_top_cr_learn_s8 <= cr_next_s7[CMU_W-1:0];
+        cr_learn_s8 <= cr_next_s7[CMU_W-1:0];
       end
+    end
+  end
+
+  // stage 9: aligned with the luma results
+  always_ff @(posedge clk) begin
+    if (valid_pipe_q[7]) begin
+      chroma_top_fg_s9 <= fg_s8;
+      chroma_top_cb_result_s9 <= cb_result_s8;
+      chroma_top_cr_result_s9 <= cr_result_s8;
+      chroma_top_cb_keep_s9 <= cb_keep_s8;
+      chroma_top_cr_keep_s9 <= cr_keep_s8;
+      chroma_top_cb_learn_s9 <= cb_learn_s8;
+      chroma_top_cr_learn_s9 <= cr_learn_s8;
     end
   end
 

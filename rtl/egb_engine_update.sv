@@ -5,15 +5,15 @@ module egb_engine_update
     input  logic                               clk,
     input  logic                               rst_n,
     input  egb_engine_const_t [           1:0] frame_const,
-    input  logic                               top_update_valid_s9,
-    input  logic                               top_update_parity_s9,
-    input  egb_engine_comp_t  [     SLOTS-1:0] match_update_comp_s9,
-    input  logic                               match_update_matched_s9,
-    input  logic              [           1:0] match_update_slot_s9,
-    input  logic              [   ALPHA_W-1:0] match_update_rate_s9,
-    input  logic signed       [UPD_DIST_W-1:0] match_update_dist_s9,
-    input  logic              [ VAR_ERR_W-1:0] match_update_dist2_s9,
-    output egb_engine_comp_t  [     SLOTS-1:0] update_sort_comp_s20
+    input  logic                               top_update_valid_s10,
+    input  logic                               top_update_parity_s10,
+    input  egb_engine_comp_t  [     SLOTS-1:0] match_update_comp_s10,
+    input  logic                               match_update_matched_s10,
+    input  logic              [           1:0] match_update_slot_s10,
+    input  logic              [   ALPHA_W-1:0] match_update_rate_s10,
+    input  logic signed       [UPD_DIST_W-1:0] match_update_dist_s10,
+    input  logic              [ VAR_ERR_W-1:0] match_update_dist2_s10,
+    output egb_engine_comp_t  [     SLOTS-1:0] update_sort_comp_s21
 );
 
   localparam int unsigned NORM_W = $clog2(WSUM_W);
@@ -35,69 +35,29 @@ module egb_engine_update
     if (!rst_n) begin
       valid_pipe_q <= '0;
     end else begin
-      valid_pipe_q <= {valid_pipe_q[8:0], top_update_valid_s9};
+      valid_pipe_q <= {valid_pipe_q[8:0], top_update_valid_s10};
     end
   end
 
-  // stage 10: partial weight sum, matched weight, variance error
-  logic [WEIGHT_W-1:0] weight_m_s9;
-  logic [VAR_W-1:0] var_m_s9;
+  // stage 11: partial weight sum, matched weight, variance error
+  logic [WEIGHT_W-1:0] weight_m_s10;
+  logic [VAR_W-1:0] var_m_s10;
 
   always_comb begin
-    case (match_update_slot_s9)
+    case (match_update_slot_s10)
       2'd1: begin
-        weight_m_s9 = match_update_comp_s9[1].weight;
-        var_m_s9 = match_update_comp_s9[1].variance;
+        weight_m_s10 = match_update_comp_s10[1].weight;
+        var_m_s10 = match_update_comp_s10[1].variance;
       end
       2'd2: begin
-        weight_m_s9 = match_update_comp_s9[2].weight;
-        var_m_s9 = match_update_comp_s9[2].variance;
+        weight_m_s10 = match_update_comp_s10[2].weight;
+        var_m_s10 = match_update_comp_s10[2].variance;
       end
       default: begin
-        weight_m_s9 = match_update_comp_s9[0].weight;
-        var_m_s9 = match_update_comp_s9[0].variance;
+        weight_m_s10 = match_update_comp_s10[0].weight;
+        var_m_s10 = match_update_comp_s10[0].variance;
       end
     endcase
-  end
-
-  logic parity_s10;
-  egb_engine_comp_t [SLOTS-1:0] comp_s10;
-  logic matched_s10;
-  logic [1:0] slot_s10;
-  logic [ALPHA_W-1:0] rate_s10;
-  logic signed [UPD_DIST_W-1:0] dist_s10;
-  logic signed [SVAR_W-1:0] var_err_s10;
-  logic [WSUM_W-1:0] weight_sum01_s10;
-  logic [WEIGHT_W-1:0] weight_m_s10;
-
-  always_ff @(posedge clk) begin
-    if (top_update_valid_s9) begin
-      parity_s10 <= top_update_parity_s9;
-      comp_s10 <= match_update_comp_s9;
-      matched_s10 <= match_update_matched_s9;
-      slot_s10 <= match_update_slot_s9;
-      rate_s10 <= match_update_rate_s9;
-      dist_s10 <= match_update_dist_s9;
-      var_err_s10 <= $signed({1'b0, match_update_dist2_s9}) - $signed({1'b0, VAR_ERR_W'(var_m_s9)});
-      weight_sum01_s10 <= WSUM_W'(match_update_comp_s9[0].weight)
-          + WSUM_W'(match_update_comp_s9[1].weight);
-      weight_m_s10 <= weight_m_s9;
-    end
-  end
-
-  // stage 11: weight sum, normalization of the matched weight
-  logic [NORM_W-1:0] weight_msb_s10;
-  logic [RECIP_INDEX_W-1:0] weight_index_s10;
-
-  always_comb begin
-    weight_msb_s10 = '0;
-    for (int bit_index = 0; bit_index < WEIGHT_W; bit_index++) begin
-      if (weight_m_s10[bit_index]) begin
-        weight_msb_s10 = NORM_W'(bit_index);
-      end
-    end
-    weight_index_s10 = RECIP_INDEX_W'(((WSUM_W + RECIP_INDEX_W)'(weight_m_s10) << RECIP_INDEX_W)
-                                      >> weight_msb_s10);
   end
 
   logic parity_s11;
@@ -107,45 +67,42 @@ module egb_engine_update
   logic [ALPHA_W-1:0] rate_s11;
   logic signed [UPD_DIST_W-1:0] dist_s11;
   logic signed [SVAR_W-1:0] var_err_s11;
-  logic [WSUM_W-1:0] weight_sum_s11;
+  logic [WSUM_W-1:0] weight_sum01_s11;
+  logic [WEIGHT_W-1:0] weight_m_s11;
+
+  always_ff @(posedge clk) begin
+    if (top_update_valid_s10) begin
+      parity_s11 <= top_update_parity_s10;
+      comp_s11 <= match_update_comp_s10;
+      matched_s11 <= match_update_matched_s10;
+      slot_s11 <= match_update_slot_s10;
+      rate_s11 <= match_update_rate_s10;
+      dist_s11 <= match_update_dist_s10;
+      var_err_s11 <= $signed(
+          {1'b0, match_update_dist2_s10}
+      ) - $signed(
+          {1'b0, VAR_ERR_W'(var_m_s10)}
+      );
+      weight_sum01_s11 <= WSUM_W'(match_update_comp_s10[0].weight)
+          + WSUM_W'(match_update_comp_s10[1].weight);
+      weight_m_s11 <= weight_m_s10;
+    end
+  end
+
+  // stage 12: weight sum, normalization of the matched weight
   logic [NORM_W-1:0] weight_msb_s11;
   logic [RECIP_INDEX_W-1:0] weight_index_s11;
 
-  always_ff @(posedge clk) begin
-    if (valid_pipe_q[0]) begin
-      parity_s11 <= parity_s10;
-      comp_s11 <= comp_s10;
-      matched_s11 <= matched_s10;
-      slot_s11 <= slot_s10;
-      rate_s11 <= rate_s10;
-      dist_s11 <= dist_s10;
-      var_err_s11 <= var_err_s10;
-      weight_sum_s11 <= weight_sum01_s10 + WSUM_W'(comp_s10[2].weight);
-      weight_msb_s11 <= weight_msb_s10;
-      weight_index_s11 <= weight_index_s10;
-    end
-  end
-
-  // stage 12: normalization of the sum, deficit, matched weight reciprocal
-  logic [NORM_W-1:0] sum_msb_s11;
-  logic [RECIP_INDEX_W-1:0] sum_index_s11;
-  logic [RECIP_W-1:0] weight_recip_s11;
-
   always_comb begin
-    sum_msb_s11 = '0;
-    for (int bit_index = 0; bit_index < WSUM_W; bit_index++) begin
-      if (weight_sum_s11[bit_index]) begin
-        sum_msb_s11 = NORM_W'(bit_index);
+    weight_msb_s11 = '0;
+    for (int bit_index = 0; bit_index < WEIGHT_W; bit_index++) begin
+      if (weight_m_s11[bit_index]) begin
+        weight_msb_s11 = NORM_W'(bit_index);
       end
     end
-    sum_index_s11 = RECIP_INDEX_W'(((WSUM_W + RECIP_INDEX_W)'(weight_sum_s11) << RECIP_INDEX_W)
-                                   >> sum_msb_s11);
+    weight_index_s11 = RECIP_INDEX_W'(((WSUM_W + RECIP_INDEX_W)'(weight_m_s11) << RECIP_INDEX_W)
+                                      >> weight_msb_s11);
   end
-
-  egb_engine_rom_recip u_rom_weight (
-      .rom_index(weight_index_s11),
-      .rom_value(weight_recip_s11)
-  );
 
   logic parity_s12;
   egb_engine_comp_t [SLOTS-1:0] comp_s12;
@@ -154,14 +111,12 @@ module egb_engine_update
   logic [ALPHA_W-1:0] rate_s12;
   logic signed [UPD_DIST_W-1:0] dist_s12;
   logic signed [SVAR_W-1:0] var_err_s12;
-  logic signed [WDIFF_W-1:0] weight_diff_s12;
+  logic [WSUM_W-1:0] weight_sum_s12;
   logic [NORM_W-1:0] weight_msb_s12;
-  logic [RECIP_W-1:0] weight_recip_s12;
-  logic [NORM_W-1:0] sum_msb_s12;
-  logic [RECIP_INDEX_W-1:0] sum_index_s12;
+  logic [RECIP_INDEX_W-1:0] weight_index_s12;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[1]) begin
+    if (valid_pipe_q[0]) begin
       parity_s12 <= parity_s11;
       comp_s12 <= comp_s11;
       matched_s12 <= matched_s11;
@@ -169,72 +124,70 @@ module egb_engine_update
       rate_s12 <= rate_s11;
       dist_s12 <= dist_s11;
       var_err_s12 <= var_err_s11;
-      weight_diff_s12 <= $signed({2'b00, WEIGHT_ONE}) - $signed({1'b0, weight_sum_s11});
+      weight_sum_s12 <= weight_sum01_s11 + WSUM_W'(comp_s11[2].weight);
       weight_msb_s12 <= weight_msb_s11;
-      weight_recip_s12 <= weight_recip_s11;
-      sum_msb_s12 <= sum_msb_s11;
-      sum_index_s12 <= sum_index_s11;
+      weight_index_s12 <= weight_index_s11;
     end
   end
 
-  // stage 13: rate product, sum reciprocal, weight-by-deficit products
-  logic [RECIP_W-1:0] sum_recip_s12;
+  // stage 13: normalization of the sum, deficit, matched weight reciprocal
+  logic [NORM_W-1:0] sum_msb_s12;
+  logic [RECIP_INDEX_W-1:0] sum_index_s12;
+  logic [RECIP_W-1:0] weight_recip_s12;
 
-  egb_engine_rom_recip u_rom_sum (
-      .rom_index(sum_index_s12),
-      .rom_value(sum_recip_s12)
+  always_comb begin
+    sum_msb_s12 = '0;
+    for (int bit_index = 0; bit_index < WSUM_W; bit_index++) begin
+      if (weight_sum_s12[bit_index]) begin
+        sum_msb_s12 = NORM_W'(bit_index);
+      end
+    end
+    sum_index_s12 = RECIP_INDEX_W'(((WSUM_W + RECIP_INDEX_W)'(weight_sum_s12) << RECIP_INDEX_W)
+                                   >> sum_msb_s12);
+  end
+
+  egb_engine_rom_recip u_rom_weight (
+      .rom_index(weight_index_s12),
+      .rom_value(weight_recip_s12)
   );
 
   logic parity_s13;
   egb_engine_comp_t [SLOTS-1:0] comp_s13;
   logic matched_s13;
   logic [1:0] slot_s13;
+  logic [ALPHA_W-1:0] rate_s13;
   logic signed [UPD_DIST_W-1:0] dist_s13;
   logic signed [SVAR_W-1:0] var_err_s13;
+  logic signed [WDIFF_W-1:0] weight_diff_s13;
   logic [NORM_W-1:0] weight_msb_s13;
+  logic [RECIP_W-1:0] weight_recip_s13;
   logic [NORM_W-1:0] sum_msb_s13;
-  logic [RATE_PROD_W-1:0] rate_prod_s13;
-  logic [RECIP_W-1:0] sum_recip_s13;
-  logic signed [1:0][CORR_IN_W-1:0] deficit_s13;
+  logic [RECIP_INDEX_W-1:0] sum_index_s13;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[2]) begin
+    if (valid_pipe_q[1]) begin
       parity_s13 <= parity_s12;
       comp_s13 <= comp_s12;
       matched_s13 <= matched_s12;
       slot_s13 <= slot_s12;
+      rate_s13 <= rate_s12;
       dist_s13 <= dist_s12;
       var_err_s13 <= var_err_s12;
+      weight_diff_s13 <= $signed({2'b00, WEIGHT_ONE}) - $signed({1'b0, weight_sum_s12});
       weight_msb_s13 <= weight_msb_s12;
+      weight_recip_s13 <= weight_recip_s12;
       sum_msb_s13 <= sum_msb_s12;
-      rate_prod_s13 <= RATE_PROD_W'(rate_s12) * RATE_PROD_W'(weight_recip_s12);
-      sum_recip_s13 <= sum_recip_s12;
-      for (int slot = 0; slot < 2; slot++) begin
-        deficit_s13[slot] <= $signed(CORR_IN_W'(comp_s12[slot].weight)) *
-            CORR_IN_W'(weight_diff_s12);
-      end
+      sum_index_s13 <= sum_index_s12;
     end
   end
 
-  // stage 14: rate shift, split correction products
-  logic [RHO_RAW_W-1:0] rho_raw_s13;
+  // stage 14: rate product, sum reciprocal, weight-by-deficit products
+  logic [RECIP_W-1:0] sum_recip_s13;
 
-  // the rounding masks are decoded from the leading-one position rather than formed as
-  // (1 << n) - 1, so the increment is the only add on this path
-  always_comb begin
-    logic [RHO_RAW_W-1:0] widened;
-    logic [RHO_RAW_W-1:0] half_mask;
-    logic [RHO_RAW_W-1:0] sticky_mask;
-    for (int bit_index = 0; bit_index < RHO_RAW_W; bit_index++) begin
-      half_mask[bit_index]   = (bit_index + 1 == int'(weight_msb_s13));
-      sticky_mask[bit_index] = (bit_index + 1 < int'(weight_msb_s13));
-    end
-    widened = RHO_RAW_W'(rate_prod_s13) << 4;
-    rho_raw_s13 = widened >> weight_msb_s13;
-    if ((|(widened & half_mask)) && ((|(widened & sticky_mask)) || rho_raw_s13[0])) begin
-      rho_raw_s13 = rho_raw_s13 + RHO_RAW_W'(1);
-    end
-  end
+  egb_engine_rom_recip u_rom_sum (
+      .rom_index(sum_index_s13),
+      .rom_value(sum_recip_s13)
+  );
 
   logic parity_s14;
   egb_engine_comp_t [SLOTS-1:0] comp_s14;
@@ -242,34 +195,54 @@ module egb_engine_update
   logic [1:0] slot_s14;
   logic signed [UPD_DIST_W-1:0] dist_s14;
   logic signed [SVAR_W-1:0] var_err_s14;
+  logic [NORM_W-1:0] weight_msb_s14;
   logic [NORM_W-1:0] sum_msb_s14;
-  logic [RHO_RAW_W-1:0] rho_raw_s14;
-  logic [1:0][SPLIT_W+RECIP_W-1:0] corr_low_s14;
-  logic signed [1:0][CORR_PROD_W-SPLIT_W-1:0] corr_high_s14;
+  logic [RATE_PROD_W-1:0] rate_prod_s14;
+  logic [RECIP_W-1:0] sum_recip_s14;
+  logic signed [1:0][CORR_IN_W-1:0] deficit_s14;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[3]) begin
+    if (valid_pipe_q[2]) begin
       parity_s14 <= parity_s13;
       comp_s14 <= comp_s13;
       matched_s14 <= matched_s13;
       slot_s14 <= slot_s13;
       dist_s14 <= dist_s13;
       var_err_s14 <= var_err_s13;
+      weight_msb_s14 <= weight_msb_s13;
       sum_msb_s14 <= sum_msb_s13;
-      rho_raw_s14 <= rho_raw_s13;
+      rate_prod_s14 <= RATE_PROD_W'(rate_s13) * RATE_PROD_W'(weight_recip_s13);
+      sum_recip_s14 <= sum_recip_s13;
       for (int slot = 0; slot < 2; slot++) begin
-        corr_low_s14[slot] <= (SPLIT_W + RECIP_W)'(deficit_s13[slot][SPLIT_W-1:0])
-            * (SPLIT_W + RECIP_W)'(sum_recip_s13);
-        corr_high_s14[slot] <= (CORR_PROD_W - SPLIT_W)'($signed(
-            deficit_s13[slot][CORR_IN_W-1:SPLIT_W]
-        )) * $signed(
-            {1'b0, sum_recip_s13}
-        );
+        deficit_s14[slot] <= $signed(CORR_IN_W'(comp_s13[slot].weight)) *
+            CORR_IN_W'(weight_diff_s13);
       end
     end
   end
 
-  // stage 15: rate clamp, correction sum
+  // stage 15: rate shift, split correction products
+  logic [RHO_W-1:0] rho_base_s14;
+  logic rho_carry_s14;
+  logic rho_over_s14;
+
+  // the rounding and overflow masks are decoded from the leading-one position, so the shift
+  // has no add behind it and the increment waits for the next stage
+  always_comb begin
+    logic [RHO_RAW_W-1:0] widened;
+    logic [RHO_RAW_W-1:0] half_mask;
+    logic [RHO_RAW_W-1:0] sticky_mask;
+    logic [RHO_RAW_W-1:0] over_mask;
+    for (int bit_index = 0; bit_index < RHO_RAW_W; bit_index++) begin
+      half_mask[bit_index]   = (bit_index + 1 == int'(weight_msb_s14));
+      sticky_mask[bit_index] = (bit_index + 1 < int'(weight_msb_s14));
+      over_mask[bit_index]   = (bit_index >= RHO_FRAC + int'(weight_msb_s14));
+    end
+    widened = RHO_RAW_W'(rate_prod_s14) << 4;
+    rho_base_s14 = RHO_W'(widened >> weight_msb_s14);
+    rho_carry_s14 = (|(widened & half_mask)) && ((|(widened & sticky_mask)) || rho_base_s14[0]);
+    rho_over_s14 = |(widened & over_mask);
+  end
+
   logic parity_s15;
   egb_engine_comp_t [SLOTS-1:0] comp_s15;
   logic matched_s15;
@@ -277,11 +250,14 @@ module egb_engine_update
   logic signed [UPD_DIST_W-1:0] dist_s15;
   logic signed [SVAR_W-1:0] var_err_s15;
   logic [NORM_W-1:0] sum_msb_s15;
-  logic [RHO_W-1:0] rho_s15;
-  logic signed [1:0][CORR_PROD_W-1:0] corr_prod_s15;
+  logic [RHO_W-1:0] rho_base_s15;
+  logic rho_carry_s15;
+  logic rho_over_s15;
+  logic [1:0][SPLIT_W+RECIP_W-1:0] corr_low_s15;
+  logic signed [1:0][CORR_PROD_W-SPLIT_W-1:0] corr_high_s15;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[4]) begin
+    if (valid_pipe_q[3]) begin
       parity_s15 <= parity_s14;
       comp_s15 <= comp_s14;
       matched_s15 <= matched_s14;
@@ -289,16 +265,52 @@ module egb_engine_update
       dist_s15 <= dist_s14;
       var_err_s15 <= var_err_s14;
       sum_msb_s15 <= sum_msb_s14;
-      rho_s15 <= (rho_raw_s14 > RHO_RAW_W'(RHO_ONE)) ? RHO_ONE : rho_raw_s14[RHO_W-1:0];
+      rho_base_s15 <= rho_base_s14;
+      rho_carry_s15 <= rho_carry_s14;
+      rho_over_s15 <= rho_over_s14;
       for (int slot = 0; slot < 2; slot++) begin
-        corr_prod_s15[slot] <= (CORR_PROD_W'($signed(corr_high_s14[slot])) <<< SPLIT_W) +
-            $signed(CORR_PROD_W'(corr_low_s14[slot]));
+        corr_low_s15[slot] <= (SPLIT_W + RECIP_W)'(deficit_s14[slot][SPLIT_W-1:0])
+            * (SPLIT_W + RECIP_W)'(sum_recip_s14);
+        corr_high_s15[slot] <= (CORR_PROD_W - SPLIT_W)'($signed(
+            deficit_s14[slot][CORR_IN_W-1:SPLIT_W]
+        )) * $signed(
+            {1'b0, sum_recip_s14}
+        );
       end
     end
   end
 
-  // stage 16: update products, rounded corrections
-  logic signed [1:0][CORR_W-1:0] corr_s15;
+  // stage 16: rounded and clamped rate, correction sum
+  logic parity_s16;
+  egb_engine_comp_t [SLOTS-1:0] comp_s16;
+  logic matched_s16;
+  logic [1:0] slot_s16;
+  logic signed [UPD_DIST_W-1:0] dist_s16;
+  logic signed [SVAR_W-1:0] var_err_s16;
+  logic [NORM_W-1:0] sum_msb_s16;
+  logic [RHO_W-1:0] rho_s16;
+  logic signed [1:0][CORR_PROD_W-1:0] corr_prod_s16;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe_q[4]) begin
+      parity_s16 <= parity_s15;
+      comp_s16 <= comp_s15;
+      matched_s16 <= matched_s15;
+      slot_s16 <= slot_s15;
+      dist_s16 <= dist_s15;
+      var_err_s16 <= var_err_s15;
+      sum_msb_s16 <= sum_msb_s15;
+      rho_s16 <= rho_over_s15 ? RHO_ONE : rho_base_s15 + RHO_W'(rho_carry_s15);
+      for (int slot = 0; slot < 2; slot++) begin
+        corr_prod_s16[slot] <= (CORR_PROD_W'($signed(corr_high_s15[slot])) <<< SPLIT_W) +
+            $signed(CORR_PROD_W'(corr_low_s15[slot]));
+      end
+    end
+  end
+
+  // stage 17: update products, shifted corrections and their rounding
+  logic signed [1:0][CORR_W-1:0] corr_s16;
+  logic [1:0] corr_carry_s16;
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
@@ -306,110 +318,79 @@ module egb_engine_update
       logic [CORR_PROD_W-1:0] half_mask;
       logic [CORR_PROD_W-1:0] sticky_mask;
       for (int bit_index = 0; bit_index < CORR_PROD_W; bit_index++) begin
-        half_mask[bit_index]   = (bit_index + 1 == RATE_FRAC + int'(sum_msb_s15));
-        sticky_mask[bit_index] = (bit_index + 1 < RATE_FRAC + int'(sum_msb_s15));
+        half_mask[bit_index]   = (bit_index + 1 == RATE_FRAC + int'(sum_msb_s16));
+        sticky_mask[bit_index] = (bit_index + 1 < RATE_FRAC + int'(sum_msb_s16));
       end
-      value = $signed(corr_prod_s15[slot]);
-      corr_s15[slot] = CORR_W'((value >>> RATE_FRAC) >>> sum_msb_s15);
-      if ((|(value & half_mask)) && ((|(value & sticky_mask)) || corr_s15[slot][0])) begin
-        corr_s15[slot] = corr_s15[slot] + CORR_W'(1);
-      end
+      value = $signed(corr_prod_s16[slot]);
+      corr_s16[slot] = CORR_W'((value >>> RATE_FRAC) >>> sum_msb_s16);
+      corr_carry_s16[slot] = (|(value & half_mask))
+          && ((|(value & sticky_mask)) || corr_s16[slot][0]);
     end
-  end
-
-  logic parity_s16;
-  egb_engine_comp_t [SLOTS-1:0] comp_s16;
-  logic matched_s16;
-  logic [1:0] slot_s16;
-  logic signed [MU_PROD_W-1:0] mu_prod_s16;
-  logic signed [VAR_PROD_W-1:0] var_prod_s16;
-  logic signed [1:0][CORR_W-1:0] corr_s16;
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe_q[5]) begin
-      parity_s16 <= parity_s15;
-      comp_s16 <= comp_s15;
-      matched_s16 <= matched_s15;
-      slot_s16 <= slot_s15;
-      mu_prod_s16 <= $signed(MU_PROD_W'(rho_s15)) * MU_PROD_W'(dist_s15);
-      var_prod_s16 <= $signed(VAR_PROD_W'(rho_s15)) * VAR_PROD_W'(var_err_s15);
-      corr_s16 <= corr_s15;
-    end
-  end
-
-  // stage 17: rounded mean and variance steps, corrected weights
-  logic signed [MU_PROD_W-RHO_FRAC-1:0] mu_step_s16;
-  logic signed [VAR_PROD_W-RHO_FRAC-1:0] var_step_s16;
-  logic [MU_W-1:0] mu_m_s16;
-  logic [VAR_W-1:0] var_m_s16;
-
-  always_comb begin
-    mu_step_s16 = mu_prod_s16[MU_PROD_W-1:RHO_FRAC];
-    if (mu_prod_s16[RHO_FRAC-1] && ((|mu_prod_s16[RHO_FRAC-2:0]) || mu_step_s16[0])) begin
-      mu_step_s16 = mu_step_s16 + 1'b1;
-    end
-    var_step_s16 = var_prod_s16[VAR_PROD_W-1:RHO_FRAC];
-    if (var_prod_s16[RHO_FRAC-1] && ((|var_prod_s16[RHO_FRAC-2:0]) || var_step_s16[0])) begin
-      var_step_s16 = var_step_s16 + 1'b1;
-    end
-  end
-
-  always_comb begin
-    case (slot_s16)
-      2'd1: begin
-        mu_m_s16  = comp_s16[1].mu;
-        var_m_s16 = comp_s16[1].variance;
-      end
-      2'd2: begin
-        mu_m_s16  = comp_s16[2].mu;
-        var_m_s16 = comp_s16[2].variance;
-      end
-      default: begin
-        mu_m_s16  = comp_s16[0].mu;
-        var_m_s16 = comp_s16[0].variance;
-      end
-    endcase
   end
 
   logic parity_s17;
   egb_engine_comp_t [SLOTS-1:0] comp_s17;
   logic matched_s17;
   logic [1:0] slot_s17;
-  logic signed [MU_PROD_W-RHO_FRAC-1:0] mu_step_s17;
-  logic signed [VAR_PROD_W-RHO_FRAC-1:0] var_step_s17;
-  logic [MU_W-1:0] mu_m_s17;
-  logic [VAR_W-1:0] var_m_s17;
-  logic signed [1:0][CORR_W:0] weight_s17;
+  logic signed [MU_PROD_W-1:0] mu_prod_s17;
+  logic signed [VAR_PROD_W-1:0] var_prod_s17;
+  logic signed [1:0][CORR_W-1:0] corr_s17;
+  logic [1:0] corr_carry_s17;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[6]) begin
+    if (valid_pipe_q[5]) begin
       parity_s17 <= parity_s16;
       comp_s17 <= comp_s16;
       matched_s17 <= matched_s16;
       slot_s17 <= slot_s16;
-      mu_step_s17 <= mu_step_s16;
-      var_step_s17 <= var_step_s16;
-      mu_m_s17 <= mu_m_s16;
-      var_m_s17 <= var_m_s16;
-      for (int slot = 0; slot < 2; slot++) begin
-        weight_s17[slot] <= $signed((CORR_W + 1)'(comp_s16[slot].weight)) +
-            (CORR_W + 1)'($signed(corr_s16[slot]));
-      end
+      mu_prod_s17 <= $signed(MU_PROD_W'(rho_s16)) * MU_PROD_W'(dist_s16);
+      var_prod_s17 <= $signed(VAR_PROD_W'(rho_s16)) * VAR_PROD_W'(var_err_s16);
+      corr_s17 <= corr_s16;
+      corr_carry_s17 <= corr_carry_s16;
     end
   end
 
-  // stage 18: stepped mean and variance, weight clamp
-  logic [1:0][WEIGHT_W-1:0] weight_clamped_s17;
+  // stage 18: rounded mean and variance steps, corrected weights
+  logic signed [MU_PROD_W-RHO_FRAC-1:0] mu_step_s17;
+  logic signed [VAR_PROD_W-RHO_FRAC-1:0] var_step_s17;
+  logic [MU_W-1:0] mu_m_s17;
+  logic [VAR_W-1:0] var_m_s17;
+
+  always_comb begin
+    mu_step_s17 = mu_prod_s17[MU_PROD_W-1:RHO_FRAC];
+    if (mu_prod_s17[RHO_FRAC-1] && ((|mu_prod_s17[RHO_FRAC-2:0]) || mu_step_s17[0])) begin
+      mu_step_s17 = mu_step_s17 + 1'b1;
+    end
+    var_step_s17 = var_prod_s17[VAR_PROD_W-1:RHO_FRAC];
+    if (var_prod_s17[RHO_FRAC-1] && ((|var_prod_s17[RHO_FRAC-2:0]) || var_step_s17[0])) begin
+      var_step_s17 = var_step_s17 + 1'b1;
+    end
+  end
+
+  always_comb begin
+    case (slot_s17)
+      2'd1: begin
+        mu_m_s17  = comp_s17[1].mu;
+        var_m_s17 = comp_s17[1].variance;
+      end
+      2'd2: begin
+        mu_m_s17  = comp_s17[2].mu;
+        var_m_s17 = comp_s17[2].variance;
+      end
+      default: begin
+        mu_m_s17  = comp_s17[0].mu;
+        var_m_s17 = comp_s17[0].variance;
+      end
+    endcase
+  end
+
+  // the rounding bit of each correction enters as the carry of the weight add
+  logic [1:0][CORR_W+1:0] weight_sum_s17;
 
   always_comb begin
     for (int slot = 0; slot < 2; slot++) begin
-      if ($signed(weight_s17[slot]) < 0) begin
-        weight_clamped_s17[slot] = '0;
-      end else if ($signed(weight_s17[slot]) > $signed((CORR_W + 1)'(WEIGHT_ONE))) begin
-        weight_clamped_s17[slot] = WEIGHT_ONE;
-      end else begin
-        weight_clamped_s17[slot] = weight_s17[slot][WEIGHT_W-1:0];
-      end
+      weight_sum_s17[slot] = {(CORR_W + 1)'(comp_s17[slot].weight), 1'b1} +
+          {(CORR_W + 1)'($signed(corr_s17[slot])), corr_carry_s17[slot]};
     end
   end
 
@@ -417,85 +398,126 @@ module egb_engine_update
   egb_engine_comp_t [SLOTS-1:0] comp_s18;
   logic matched_s18;
   logic [1:0] slot_s18;
-  logic signed [MU_W+1:0] mu_next_s18;
-  logic signed [VNEXT_W-1:0] var_next_s18;
-  logic [1:0][WEIGHT_W-1:0] weight_s18;
+  logic signed [MU_PROD_W-RHO_FRAC-1:0] mu_step_s18;
+  logic signed [VAR_PROD_W-RHO_FRAC-1:0] var_step_s18;
+  logic [MU_W-1:0] mu_m_s18;
+  logic [VAR_W-1:0] var_m_s18;
+  logic signed [1:0][CORR_W:0] weight_s18;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[7]) begin
+    if (valid_pipe_q[6]) begin
       parity_s18 <= parity_s17;
       comp_s18 <= comp_s17;
       matched_s18 <= matched_s17;
       slot_s18 <= slot_s17;
-      mu_next_s18 <= $signed({2'b00, mu_m_s17}) + (MU_W + 2)'(mu_step_s17);
-      var_next_s18 <= $signed(VNEXT_W'(var_m_s17)) + VNEXT_W'(var_step_s17);
-      weight_s18 <= weight_clamped_s17;
+      mu_step_s18 <= mu_step_s17;
+      var_step_s18 <= var_step_s17;
+      mu_m_s18 <= mu_m_s17;
+      var_m_s18 <= var_m_s17;
+      for (int slot = 0; slot < 2; slot++) begin
+        weight_s18[slot] <= weight_sum_s17[slot][CORR_W+1:1];
+      end
     end
   end
 
-  // stage 19: mean clamp, variance ceiling, slot 1 weight limit
-  logic [SLOTS-1:0][VNEXT_W-1:0] var_all_s18;
-  logic [VAR_W-1:0] var_ceil_s18;
-
-  assign var_ceil_s18 = frame_const[parity_s18].var_ceil;
+  // stage 19: stepped mean and variance, weight clamp
+  logic [1:0][WEIGHT_W-1:0] weight_clamped_s18;
 
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      var_all_s18[slot] = VNEXT_W'(comp_s18[slot].variance);
-    end
-    if (matched_s18) begin
-      var_all_s18[slot_s18] = var_next_s18[VNEXT_W-1] ? '0 : var_next_s18;
+    for (int slot = 0; slot < 2; slot++) begin
+      if ($signed(weight_s18[slot]) < 0) begin
+        weight_clamped_s18[slot] = '0;
+      end else if ($signed(weight_s18[slot]) > $signed((CORR_W + 1)'(WEIGHT_ONE))) begin
+        weight_clamped_s18[slot] = WEIGHT_ONE;
+      end else begin
+        weight_clamped_s18[slot] = weight_s18[slot][WEIGHT_W-1:0];
+      end
     end
   end
 
   logic parity_s19;
-  logic [SLOTS-1:0][MU_W-1:0] mu_s19;
-  logic [SLOTS-1:0][VAR_W-1:0] var_s19;
+  egb_engine_comp_t [SLOTS-1:0] comp_s19;
+  logic matched_s19;
+  logic [1:0] slot_s19;
+  logic signed [MU_W+1:0] mu_next_s19;
+  logic signed [VNEXT_W-1:0] var_next_s19;
   logic [1:0][WEIGHT_W-1:0] weight_s19;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe_q[8]) begin
+    if (valid_pipe_q[7]) begin
       parity_s19 <= parity_s18;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        mu_s19[slot] <= comp_s18[slot].mu;
-        if (var_all_s18[slot] > VNEXT_W'(var_ceil_s18)) begin
-          var_s19[slot] <= var_ceil_s18;
-        end else begin
-          var_s19[slot] <= var_all_s18[slot][VAR_W-1:0];
-        end
-      end
-      if (matched_s18) begin
-        if (mu_next_s18 < 0) begin
-          mu_s19[slot_s18] <= '0;
-        end else if (mu_next_s18 > $signed({2'b00, MU_MAX})) begin
-          mu_s19[slot_s18] <= MU_MAX;
-        end else begin
-          mu_s19[slot_s18] <= mu_next_s18[MU_W-1:0];
-        end
-      end
-      weight_s19[0] <= weight_s18[0];
-      weight_s19[1] <= (weight_s18[1] > ~weight_s18[0]) ? ~weight_s18[0] : weight_s18[1];
+      comp_s19 <= comp_s18;
+      matched_s19 <= matched_s18;
+      slot_s19 <= slot_s18;
+      mu_next_s19 <= $signed({2'b00, mu_m_s18}) + (MU_W + 2)'(mu_step_s18);
+      var_next_s19 <= $signed(VNEXT_W'(var_m_s18)) + VNEXT_W'(var_step_s18);
+      weight_s19 <= weight_clamped_s18;
     end
   end
 
-  // stage 20: variance floor, implied weight
-  logic [VAR_W-1:0] var_floor_s19;
+  // stage 20: mean clamp, variance ceiling, slot 1 weight limit
+  logic [SLOTS-1:0][VNEXT_W-1:0] var_all_s19;
+  logic [VAR_W-1:0] var_ceil_s19;
 
-  assign var_floor_s19 = frame_const[parity_s19].var_floor;
+  assign var_ceil_s19 = frame_const[parity_s19].var_ceil;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      var_all_s19[slot] = VNEXT_W'(comp_s19[slot].variance);
+    end
+    if (matched_s19) begin
+      var_all_s19[slot_s19] = var_next_s19[VNEXT_W-1] ? '0 : var_next_s19;
+    end
+  end
+
+  logic parity_s20;
+  logic [SLOTS-1:0][MU_W-1:0] mu_s20;
+  logic [SLOTS-1:0][VAR_W-1:0] var_s20;
+  logic [1:0][WEIGHT_W-1:0] weight_s20;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe_q[8]) begin
+      parity_s20 <= parity_s19;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        mu_s20[slot] <= comp_s19[slot].mu;
+        if (var_all_s19[slot] > VNEXT_W'(var_ceil_s19)) begin
+          var_s20[slot] <= var_ceil_s19;
+        end else begin
+          var_s20[slot] <= var_all_s19[slot][VAR_W-1:0];
+        end
+      end
+      if (matched_s19) begin
+        if (mu_next_s19 < 0) begin
+          mu_s20[slot_s19] <= '0;
+        end else if (mu_next_s19 > $signed({2'b00, MU_MAX})) begin
+          mu_s20[slot_s19] <= MU_MAX;
+        end else begin
+          mu_s20[slot_s19] <= mu_next_s19[MU_W-1:0];
+        end
+      end
+      weight_s20[0] <= weight_s19[0];
+      weight_s20[1] <= (weight_s19[1] > ~weight_s19[0]) ? ~weight_s19[0] : weight_s19[1];
+    end
+  end
+
+  // stage 21: variance floor, implied weight
+  logic [VAR_W-1:0] var_floor_s20;
+
+  assign var_floor_s20 = frame_const[parity_s20].var_floor;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[9]) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        update_sort_comp_s20[slot].mu <= mu_s19[slot];
-        if (var_s19[slot] < var_floor_s19) begin
-          update_sort_comp_s20[slot].variance <= var_floor_s19;
+        update_sort_comp_s21[slot].mu <= mu_s20[slot];
+        if (var_s20[slot] < var_floor_s20) begin
+          update_sort_comp_s21[slot].variance <= var_floor_s20;
         end else begin
-          update_sort_comp_s20[slot].variance <= var_s19[slot];
+          update_sort_comp_s21[slot].variance <= var_s20[slot];
         end
       end
-      update_sort_comp_s20[0].weight <= weight_s19[0];
-      update_sort_comp_s20[1].weight <= weight_s19[1];
-      update_sort_comp_s20[2].weight <= ~weight_s19[0] - weight_s19[1];
+      update_sort_comp_s21[0].weight <= weight_s20[0];
+      update_sort_comp_s21[1].weight <= weight_s20[1];
+      update_sort_comp_s21[2].weight <= ~weight_s20[0] - weight_s20[1];
     end
   end
 

@@ -74,6 +74,8 @@ struct Fetch {
   egb::Record rec;
   bool err = false;
   uint32_t reserved = 0;
+  // pixels to freeze so that their record reaches the sort unchanged
+  bool still[2] = {false, false};
 };
 
 struct Frame {
@@ -189,6 +191,7 @@ class Bench {
   egb::Config random_config(int frame, uint32_t width);
   egb::Gain random_gain(uint32_t height);
   Fetch random_fetch(const egb::Config& cfg, const egb::PixelIn pix[2]);
+  void coarse_order_case(const egb::Config& cfg, egb::PixModel& m);
   uint32_t pick_luma();
   void build();
   Packed make_snap(const egb::Config& cfg);
@@ -247,6 +250,8 @@ class Bench {
     kWeightsPastOne,
     kLumaZero,
     kLumaMax,
+    kSortCoarse,
+    kSortClamp,
     kBins
   };
   uint64_t cover_[kBins] = {};
@@ -494,6 +499,10 @@ Fetch Bench::random_fetch(const egb::Config& cfg, const egb::PixelIn pix[2]) {
       m.w0 = static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(weight, 0), 0xFFFF));
       m.w1 = rng_.below(0xFFFF - m.w0 + 1);
     }
+    if (rng_.below(8) == 0) {
+      coarse_order_case(cfg, m);
+      f.still[p] = rng_.below(2);
+    }
   }
   f.rec.cb = rng_.below(4) == 0 ? rng_.below(16384)
                                 : near(pix[0].chroma << 4, 0x200, 16383);
@@ -511,6 +520,81 @@ Fetch Bench::random_fetch(const egb::Config& cfg, const egb::PixelIn pix[2]) {
     }
   }
   return f;
+}
+
+// Weights and variances whose order is decided by the rounding and the
+// clamps of slots 1 and 2: a sort on the working variances would swap two of
+// these slots, the sort on the coarse variances keeps them.
+void Bench::coarse_order_case(const egb::Config& cfg, egb::PixModel& m) {
+  const uint32_t vfloor = std::max<uint32_t>(cfg.var_min, 1);
+  const uint32_t floor2 = std::min<uint32_t>((vfloor + 31) >> 5, 1023);
+  const uint32_t ceil2 = std::max<uint32_t>(cfg.var_max >> 5, floor2);
+  const int64_t low = vfloor;
+  const int64_t high = std::max<uint32_t>(cfg.var_max, vfloor);
+  // the coarse variance the slots share
+  uint32_t level;
+  bool example = false;
+  switch (rng_.below(6)) {
+    case 0:
+    case 1:
+      level = floor2;
+      break;
+    case 2:
+    case 3:
+      level = ceil2;
+      break;
+    case 4:
+      // the example of 10.40 and 10.31 when the limits allow it
+      example = floor2 <= 10 && ceil2 >= 10;
+      level = example ? 10 : floor2 + rng_.below(ceil2 - floor2 + 1);
+      break;
+    default:
+      level = floor2 + rng_.below(ceil2 - floor2 + 1);
+      break;
+  }
+  // a stored slot 1 or 2 value at the level or one step beside it
+  auto coarse = [&]() {
+    int64_t value = static_cast<int64_t>(level) + rng_.below(3) - 1;
+    return static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(value, 0), 1023));
+  };
+  // a slot 0 value that rounds to the level, or to a neighbour that the
+  // limits clamp back to it
+  auto fine = [&]() {
+    int64_t value = 32 * static_cast<int64_t>(level) + rng_.below(33) - 16;
+    if (rng_.below(3) == 0) {
+      const int64_t step = rng_.below(32);
+      value = rng_.below(2) ? low + step : high - step;
+    }
+    return static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(value, 0), 0x7FFF));
+  };
+  switch (rng_.below(3)) {
+    case 0: {
+      // slots 0 and 1 of equal weight
+      m.w0 = 1 + rng_.below(0x7FFF);
+      m.w1 = m.w0 + (rng_.below(4) == 0 ? rng_.below(3) : 0);
+      m.var0 = example ? (rng_.below(2) ? 333 : 330) : fine();
+      m.var1 = example ? 10 : coarse();
+      m.var2 = coarse();
+      break;
+    }
+    case 1: {
+      // slots 1 and 2 of equal weight, w0 odd so that w2 = w1
+      m.w0 = 1 + 2 * rng_.below(0x7FFF);
+      m.w1 = (0xFFFF - m.w0) / 2;
+      m.var0 = fine();
+      m.var1 = coarse();
+      m.var2 = coarse();
+      break;
+    }
+    default:
+      // three equal weights
+      m.w0 = 0x5555;
+      m.w1 = 0x5555;
+      m.var0 = example ? (rng_.below(2) ? 333 : 330) : fine();
+      m.var1 = coarse();
+      m.var2 = coarse();
+      break;
+  }
 }
 
 Packed Bench::make_snap(const egb::Config& c) {
@@ -613,6 +697,12 @@ void Bench::build() {
       }
       // keep the matching pixel near the record of a pair
       Fetch fetch = random_fetch(frame.cfg, pc.pix);
+      for (int p = 0; p < (pc.half ? 1 : 2); ++p) {
+        if (fetch.still[p] && !pc.pix[p].pad) {
+          pc.pix[p].freeze = true;
+          pixels[i + p].freeze = true;
+        }
+      }
       if (rng_.below(3) == 0 && !pc.pix[0].pad) {
         pc.pix[0].luma = std::min<uint32_t>(fetch.rec.pix[0].mu1 >> 2, 1023);
         pixels[i].luma = pc.pix[0].luma;
@@ -678,7 +768,8 @@ const char* Bench::bin_name(int bin) {
       "init_flag", "init_err",   "init_count0", "init_pad",  "frozen",
       "padding",   "fast_rate",  "gain_above", "gain_below", "carry_gain",
       "color",     "mono",       "chroma_fg",  "stable",     "half_pair",
-      "cut_odd",   "cut_eol",    "weights_past_one", "luma0",  "luma1023"};
+      "cut_odd",   "cut_eol",    "weights_past_one", "luma0",  "luma1023",
+      "sort_coarse", "sort_clamp"};
   return names[bin];
 }
 
@@ -711,6 +802,19 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
     if (pix.luma == 0) ++cover_[kLumaZero];
     if (pix.luma == 1023) ++cover_[kLumaMax];
     if (out.trk[p].stable) ++cover_[kStable];
+    // written records that are out of order when slot 0 is read at full
+    // precision, and those where the clamp of slot 0 decided the order
+    const egb::PixModel& written = out.wb.rec.pix[p];
+    const uint64_t w0 = written.w0;
+    const uint64_t w1 = written.w1;
+    if (w1 != 0 && w1 * w1 * written.var0 > w0 * w0 * (uint64_t{written.var1} << 5)) {
+      ++cover_[kSortCoarse];
+      const uint32_t vfloor = std::max<uint32_t>(frame.cfg.var_min, 1);
+      const int64_t floor2 = std::min<uint32_t>((vfloor + 31) >> 5, 1023);
+      const int64_t ceil2 = frame.cfg.var_max >> 5;
+      const int64_t rounded = egb::rne(written.var0, 5);
+      if (rounded < floor2 || rounded > ceil2) ++cover_[kSortClamp];
+    }
     if (static_cast<uint64_t>(pc.fetched.pix[p].w0) + pc.fetched.pix[p].w1 >
         egb::kWeightOne) {
       ++cover_[kWeightsPastOne];

@@ -38,9 +38,7 @@ module egb_engine_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned KEY_W = 2 * WEIGHT_W + VAR_W + 1;
-  // a stored slot 1 or 2 variance lies within this many Q10.5 steps of the one that was sorted
-  localparam int unsigned DEMOTE_SLACK = 1 << VAR_PROMOTE;
+  localparam int unsigned KEY_W = 2 * WEIGHT_W + VAR12_W;
 
   // the means and most constants play no part in these checks
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,41 +67,45 @@ module egb_engine_chk
     return 1'b1;
   endfunction
 
-  // b may follow a when w_a / sigma_a >= w_b / sigma_b within the demotion rounding
+  // slot r + 1 may follow slot r when w_r^2 * u_(r+1) >= w_(r+1)^2 * u_r, empty slots last
   function automatic logic in_order(
-      input logic [WEIGHT_W-1:0] weight_a, input logic [VAR_W-1:0] var_a, input logic slack_a,
-      input logic [WEIGHT_W-1:0] weight_b, input logic [VAR_W-1:0] var_b, input logic slack_b);
+      input logic [WEIGHT_W-1:0] weight_a, input logic [VAR12_W-1:0] var_a,
+      input logic [WEIGHT_W-1:0] weight_b, input logic [VAR12_W-1:0] var_b);
     logic [KEY_W-1:0] key_a;
     logic [KEY_W-1:0] key_b;
-    logic [  VAR_W:0] var_a_low;
-    logic [  VAR_W:0] var_b_high;
     if (weight_b == '0) begin
       return 1'b1;
     end
     if (weight_a == '0) begin
       return 1'b0;
     end
-    var_a_low = (slack_a && (var_a > VAR_W'(DEMOTE_SLACK))) ? (VAR_W + 1)'(var_a - VAR_W'(DEMOTE_SLACK))
-        : (slack_a ? '0 : (VAR_W + 1)'(var_a));
-    var_b_high = (VAR_W + 1)'(var_b) + (slack_b ? (VAR_W + 1)'(DEMOTE_SLACK) : '0);
-    key_a = KEY_W'(weight_a) * KEY_W'(weight_a) * KEY_W'(var_b_high);
-    key_b = KEY_W'(weight_b) * KEY_W'(weight_b) * KEY_W'(var_a_low);
+    key_a = KEY_W'(weight_a) * KEY_W'(weight_a) * KEY_W'(var_b);
+    key_b = KEY_W'(weight_b) * KEY_W'(weight_b) * KEY_W'(var_a);
     return key_a >= key_b;
   endfunction
 
-  function automatic logic model_sorted(input egb_pix_model_t model);
+  // slot 0 is read at the precision of slots 1 and 2
+  function automatic logic model_sorted(input egb_pix_model_t model,
+                                        input egb_engine_const_t limits);
     logic [WEIGHT_W-1:0] weight2;
-    logic [VAR_W-1:0] var1;
-    logic [VAR_W-1:0] var2;
-    weight2 = WEIGHT_ONE - model.w0 - model.w1;
-    var1 = VAR_W'(model.var1) << VAR_PROMOTE;
-    var2 = VAR_W'(model.var2) << VAR_PROMOTE;
+    logic [VAR0_W-VAR_PROMOTE:0] rounded0;
+    logic [VAR12_W-1:0] coarse0;
+    weight2  = WEIGHT_ONE - model.w0 - model.w1;
+    rounded0 = (VAR0_W - VAR_PROMOTE + 1)'(model.var0 >> VAR_PROMOTE);
+    if (model.var0[VAR_PROMOTE-1] && ((|model.var0[VAR_PROMOTE-2:0]) || rounded0[0])) begin
+      rounded0 = rounded0 + 1'b1;
+    end
+    if (rounded0 > (VAR0_W - VAR_PROMOTE + 1)'(limits.var12_ceil)) begin
+      rounded0 = (VAR0_W - VAR_PROMOTE + 1)'(limits.var12_ceil);
+    end
+    if (rounded0 < (VAR0_W - VAR_PROMOTE + 1)'(limits.var12_floor)) begin
+      rounded0 = (VAR0_W - VAR_PROMOTE + 1)'(limits.var12_floor);
+    end
+    coarse0 = rounded0[VAR12_W-1:0];
     return in_order(
-        model.w0, model.var0, 1'b0, model.w1, var1, 1'b1
+        model.w0, coarse0, model.w1, model.var1
     ) && in_order(
-        model.w0, model.var0, 1'b0, weight2, var2, 1'b1
-    ) && in_order(
-        model.w1, var1, 1'b1, weight2, var2, 1'b1
+        model.w1, model.var1, weight2, model.var2
     );
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -127,9 +129,9 @@ module egb_engine_chk
   else $error("record written with weights above one or a variance outside its limits");
 
   assert property (@(posedge clk) disable iff (!rst_n) record_written |-> model_sorted(
-      eng_wb_rec.rec.pix0
+      eng_wb_rec.rec.pix0, wb_const
   ) && model_sorted(
-      eng_wb_rec.rec.pix1
+      eng_wb_rec.rec.pix1, wb_const
   ))
   else $error("record written out of w/sigma order");
 
