@@ -115,6 +115,10 @@ module egb_engine
   logic [WB_CREDIT_W-1:0] wb_credit_q;
   logic [OUT_CREDIT_W-1:0] out_credit_q;
   logic [1:0][FLIGHT_W-1:0] flight_q;
+  logic wb_credit_one_q;
+  logic out_credit_one_q;
+  logic out_credit_two_q;
+  logic [1:0] flight_empty_q;
   egb_gain_t gain_q;
   egb_engine_const_t [1:0] const_q;
   egb_snap_t [1:0] snap_q;
@@ -145,16 +149,15 @@ module egb_engine
   // trk_eng_ready already reflects that frame's end
   assign head_empty = !odd_valid_q && !valid_s0 && (valid_head_q == '0) && !trk_valid_q;
   assign sof_clear = !fc_eng_pix.sof
-      || (trk_eng_ready && head_empty && (flight_q[fc_eng_pix.parity] == '0));
+      || (trk_eng_ready && head_empty && flight_empty_q[fc_eng_pix.parity]);
 
   // the even pixel is issued with its record and both output credits, and waits for its odd
   // pixel so that the pair enters the pipeline on two consecutive cycles
-  assign even_issue = fc_even && !hold_valid_q && fetch_eng_valid && (wb_credit_q != '0)
-      && (out_credit_q >= OUT_CREDIT_W'(2)) && sof_clear;
+  assign even_issue = fc_even && !hold_valid_q && fetch_eng_valid && wb_credit_one_q
+      && out_credit_two_q && sof_clear;
   assign pair_launch = hold_valid_q && slot_free && (fc_odd || fc_cut);
   assign odd_issue = pair_launch && !half_pair;
-  assign cut_issue = !hold_valid_q && slot_free && fc_cut && (wb_credit_q != '0)
-      && (out_credit_q != '0);
+  assign cut_issue = !hold_valid_q && slot_free && fc_cut && wb_credit_one_q && out_credit_one_q;
   assign issue_sof = even_issue && fc_eng_pix.sof;
 
   assign fc_eng_ready = even_issue || odd_issue || cut_issue;
@@ -200,7 +203,9 @@ module egb_engine
     pair_info.sample_cr = odd_pix.chroma;
   end
 
-  assign gain_frame = issue_sof ? trk_eng_gain : gain_q;
+  // the held gain is only loaded when the pixel is issued, so the start of frame alone picks the
+  // tracker's gain and the issue decision stays off this path
+  assign gain_frame = fc_eng_pix.sof ? trk_eng_gain : gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +281,58 @@ module egb_engine
       out_credit_q <= OUT_CREDIT_W'(OUT_CREDITS);
     end else if (out_delta != '0) begin
       out_credit_q <= out_credit_q + out_delta;
+    end
+  end
+
+  // credit levels a clock ahead, so the issue decision takes flags rather than compares
+  logic wb_credit_one_next;
+  logic out_credit_one_next;
+  logic out_credit_two_next;
+
+  always_comb begin
+    case ({
+      wb_spend, wb_eng_credit
+    })
+      2'b01:   wb_credit_one_next = 1'b1;
+      2'b10:   wb_credit_one_next = (wb_credit_q >= WB_CREDIT_W'(2));
+      default: wb_credit_one_next = wb_credit_one_q;
+    endcase
+  end
+
+  always_comb begin
+    case (out_events)
+      4'b00_11: begin
+        out_credit_one_next = 1'b1;
+        out_credit_two_next = 1'b1;
+      end
+      4'b00_01, 4'b00_10, 4'b01_11: begin
+        out_credit_one_next = 1'b1;
+        out_credit_two_next = out_credit_one_q;
+      end
+      4'b01_00, 4'b10_01, 4'b10_10: begin
+        out_credit_one_next = out_credit_two_q;
+        out_credit_two_next = (out_credit_q >= OUT_CREDIT_W'(3));
+      end
+      4'b10_00: begin
+        out_credit_one_next = (out_credit_q >= OUT_CREDIT_W'(3));
+        out_credit_two_next = (out_credit_q >= OUT_CREDIT_W'(4));
+      end
+      default: begin
+        out_credit_one_next = out_credit_one_q;
+        out_credit_two_next = out_credit_two_q;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_credit_one_q  <= (WB_CREDITS >= 1);
+      out_credit_one_q <= (OUT_CREDITS >= 1);
+      out_credit_two_q <= (OUT_CREDITS >= 2);
+    end else begin
+      wb_credit_one_q  <= wb_credit_one_next;
+      out_credit_one_q <= out_credit_one_next;
+      out_credit_two_q <= out_credit_two_next;
     end
   end
 
@@ -404,6 +461,20 @@ module egb_engine
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_empty_q <= '1;
+    end else begin
+      for (int parity = 0; parity < 2; parity++) begin
+        if (flight_in[parity] && !flight_out[parity]) begin
+          flight_empty_q[parity] <= 1'b0;
+        end else if (flight_out[parity] && !flight_in[parity]) begin
+          flight_empty_q[parity] <= (flight_q[parity] == FLIGHT_W'(1));
+        end
+      end
+    end
+  end
+
   logic read_error_q;
   logic fetch_cut_q;
 
@@ -419,7 +490,7 @@ module egb_engine
 
   assign eng_regs_read_error = read_error_q;
   assign eng_fetch_cut = fetch_cut_q;
-  assign eng_fc_idle = !hold_valid_q && !odd_valid_q && (flight_q == '0);
+  assign eng_fc_idle = !hold_valid_q && !odd_valid_q && (&flight_empty_q);
 
   // datapath
   logic [ALPHA_W-1:0] match_chroma_rate_s2;

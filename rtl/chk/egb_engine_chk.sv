@@ -6,35 +6,41 @@ module egb_engine_chk
 #(
     parameter  int unsigned WB_CREDITS   = 128,
     parameter  int unsigned OUT_CREDITS  = 64,
+    parameter  int unsigned FLIGHT_W     = 5,
     localparam int unsigned WB_CREDIT_W  = $clog2(WB_CREDITS + 1),
     localparam int unsigned OUT_CREDIT_W = $clog2(OUT_CREDITS + 1)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 fc_eng_valid,
-    input logic                                 fc_eng_ready,
-    input egb_pix_t                             fc_eng_pix,
-    input logic                                 fetch_eng_valid,
-    input logic                                 fetch_eng_ready,
-    input logic                                 eng_wb_valid,
-    input egb_wb_rec_t                          eng_wb_rec,
-    input logic                                 eng_out_valid,
-    input egb_result_t                          eng_out_result,
-    input logic                                 eng_trk_valid,
-    input egb_track_sample_t                    eng_trk_sample,
-    input logic                                 trk_eng_ready,
-    input logic                                 hold_valid_q,
-    input logic              [ WB_CREDIT_W-1:0] wb_credit_q,
-    input logic              [OUT_CREDIT_W-1:0] out_credit_q,
-    input logic                                 wb_spend,
-    input logic              [             1:0] out_spend,
-    input egb_engine_const_t [             1:0] const_q,
-    input logic                                 const_pending_q,
-    input logic                                 const_parity_q,
-    input logic                                 valid_s0,
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               fc_eng_valid,
+    input logic                                               fc_eng_ready,
+    input egb_pix_t                                           fc_eng_pix,
+    input logic                                               fetch_eng_valid,
+    input logic                                               fetch_eng_ready,
+    input logic                                               eng_wb_valid,
+    input egb_wb_rec_t                                        eng_wb_rec,
+    input logic                                               eng_out_valid,
+    input egb_result_t                                        eng_out_result,
+    input logic                                               eng_trk_valid,
+    input egb_track_sample_t                                  eng_trk_sample,
+    input logic                                               trk_eng_ready,
+    input logic                                               hold_valid_q,
+    input logic              [ WB_CREDIT_W-1:0]               wb_credit_q,
+    input logic              [OUT_CREDIT_W-1:0]               out_credit_q,
+    input logic                                               wb_credit_one_q,
+    input logic                                               out_credit_one_q,
+    input logic                                               out_credit_two_q,
+    input logic              [             1:0][FLIGHT_W-1:0] flight_q,
+    input logic              [             1:0]               flight_empty_q,
+    input logic                                               wb_spend,
+    input logic              [             1:0]               out_spend,
+    input egb_engine_const_t [             1:0]               const_q,
+    input logic                                               const_pending_q,
+    input logic                                               const_parity_q,
+    input logic                                               valid_s0,
     // only the parity of the stage 0 beat is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input egb_engine_beat_t                     beat_s0
+    input egb_engine_beat_t                                   beat_s0
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -171,6 +177,16 @@ module egb_engine_chk
       !out_credit_next[OUT_CREDIT_W] && (out_credit_q <= OUT_CREDIT_W'(OUT_CREDITS)))
   else $error("output credit out of range");
 
+  // the flags that the issue decision reads in place of the counters
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_credit_one_q == (wb_credit_q != '0)) && (out_credit_one_q == (out_credit_q != '0))
+      && (out_credit_two_q == (out_credit_q >= OUT_CREDIT_W'(2))))
+  else $error("credit flag differs from its counter");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flight_empty_q[0] == (flight_q[0] == '0)) && (flight_empty_q[1] == (flight_q[1] == '0)))
+  else $error("empty flag differs from the beats in flight");
+
   // issue rules
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_eng_valid && fetch_eng_ready |-> fc_eng_valid && fc_eng_ready && !fc_eng_pix.cut
@@ -202,5 +218,6 @@ endmodule
 
 bind egb_engine egb_engine_chk #(
     .WB_CREDITS (WB_CREDITS),
-    .OUT_CREDITS(OUT_CREDITS)
+    .OUT_CREDITS(OUT_CREDITS),
+    .FLIGHT_W   (FLIGHT_W)
 ) u_engine_chk (.*);
