@@ -193,9 +193,11 @@ Pipelines and latencies
    * - engine
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on
-       consecutive clocks. Results and tracker samples leave 10 and 11
-       clocks after the odd pixel is taken, the pair record 27 clocks after
-       it. There are 26 stage registers after issue
+       consecutive clocks. Results and tracker samples leave 11 and 12
+       clocks after the odd pixel is taken, the pair record 30 clocks after
+       it. There are 29 stage registers after issue. No multiply, add or
+       compare feeds another within a stage, and the issue decision reads
+       credit and occupancy flags that are formed a clock ahead
    * - engine to output port
      - two clocks from the entry FIFO to ``m_axis_video`` through a two-entry
        skid buffer
@@ -213,7 +215,9 @@ The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124.
 Four places are held back because a frame that ends on a half beat leaves one
 record place of its last beat unused. The output stage's entry FIFO holds
 ``OUT_CREDITS`` (64) results. The top level passes both values to the engine
-and to the unit that owns the buffer.
+and to the unit that owns the buffer. Both lie well above what the engine
+pipeline holds itself, which at full rate is one record every second clock
+over its 30 clocks of depth and the results of its first 12 clocks.
 
 Memories
 --------
