@@ -24,7 +24,10 @@ Models
      - Use
    * - fixed-point engine and tracker model (``dv/model``)
      - bit-exact records, results, tracker samples and gains, written from
-       `Pixel processing` and `Illumination tracker`
+       `Pixel processing` and `Illumination tracker`. The engine model stops
+       on a written record that breaks the order rule of `Pixel processing`,
+       section Sort. The tracker model is also built as a shared library, from
+       which the tracker's stimulus scripts take their expected gains
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
        disagreement and noise figures
@@ -32,9 +35,6 @@ Models
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
        calling the engine and tracker models
-   * - tracker reference (``dv/tracker``)
-     - a short Python computation of the tracker's formulas, used by the
-       tracker's own testbench
    * - AXI4 memory (``dv/common/axi_mem.h``)
      - per-burst latency, random ready and valid deassertion on every
        channel, SLVERR and DECERR injection, protocol checks on the manager
@@ -67,10 +67,12 @@ Testbenches
      - mixture engine
      - random records and pixels against the fixed-point model, pixel by
        pixel and record by record, with tight and roomy credits
-   * - ``test-tracker``, ``test-model``
+   * - ``test-tracker``, ``test-tracker-reset``, ``test-model``
      - illumination tracker
-     - static, +30%, -30% and dark-walker scenes plus random frames against
-       the Python reference and against the fixed-point tracker model
+     - static, +30%, -30% and dark-walker scenes, directed and random frames
+       and frames after reset, with expected gains from the fixed-point
+       tracker model (``test-tracker``, ``test-tracker-reset``), and random
+       frames against the same model in a C++ harness (``test-model``)
    * - ``sweep``
      - fixed-point model
      - precision sweep against the double model at alpha 1/16, 1/32, 1/256

@@ -1,3 +1,4 @@
+#include <array>
 #include <cmath>
 #include <cstdint>
 
@@ -89,13 +90,19 @@ void TrackerModel::begin_frame(const Config& cfg) {
 }
 
 uint32_t TrackerModel::log2_fixed(uint32_t value) {
+  static const std::array<uint32_t, 128> table = [] {
+    std::array<uint32_t, 128> entries{};
+    for (uint32_t i = 0; i < 128; ++i) {
+      entries[i] = static_cast<uint32_t>(
+          std::lround(1024.0 * std::log2(1.0 + i / 128.0)));
+    }
+    return entries;
+  }();
   int lead = 9;
   while (lead > 0 && !((value >> lead) & 1U)) --lead;
   uint32_t normal = (value << (9 - lead)) & 0x3FF;
   uint32_t index = (normal >> 2) & 0x7F;
-  uint32_t table = static_cast<uint32_t>(
-      std::lround(1024.0 * std::log2(1.0 + index / 128.0)));
-  return 1024U * static_cast<uint32_t>(lead) + table;
+  return 1024U * static_cast<uint32_t>(lead) + table[index];
 }
 
 void TrackerModel::feed(const TrackSample& sample) {

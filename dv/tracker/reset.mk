@@ -14,9 +14,10 @@ $(TRACKER_RESET_BUILD)/vl/Vtb_tracker_reset: $(TRACKER_RESET_SOURCES) $(TRACKER_
 # the first frame starts from power-up in three ways: unknown values, random
 # two-state values in the simulator, and random values in Verilator
 .PHONY: test-tracker-reset
-test-tracker-reset: $(TRACKER_RESET_BUILD)/files.f $(TRACKER_RESET_BUILD)/vl/Vtb_tracker_reset
+test-tracker-reset: $(TRACKER_RESET_BUILD)/files.f $(TRACKER_RESET_BUILD)/vl/Vtb_tracker_reset \
+    $(TRACKER_MODEL_LIB)
 	$(if $(SIM_RANDOM_START),,$(error SIM_RANDOM_START is not defined))
-	python3 dv/tracker/reset_ref.py $(TRACKER_RESET_BUILD)/stim.txt
+	python3 dv/tracker/reset_stim.py $(TRACKER_MODEL_LIB) $(TRACKER_RESET_BUILD)/stim.txt
 	$(SIM_RUN) -f $(TRACKER_RESET_BUILD)/files.f $(TRACKER_RESET_TB) --top tb_tracker_reset --seed $(SEED)
 	$(SIM_RUN) -f $(TRACKER_RESET_BUILD)/files.f $(TRACKER_RESET_TB) --top tb_tracker_reset --seed $(SEED) \
 	  $(call SIM_RANDOM_START,$(SEED),egb_tracker)

@@ -1,80 +1,28 @@
 #!/usr/bin/env python3
-"""Frames right after reset for the tracker reset bench, with expected gains from the tracker rules."""
+"""Frames right after reset for the tracker reset bench, with expected gains from the fixed-point tracker model."""
 
 import random
 import sys
 
-from tracker_ref import BINS, CENTER, GAIN_MAX, GAIN_ONE, Tracker, Writer, div_even, log_value
+import tracker_model
+from tracker_model import BINS, CENTER, GAIN_ONE
+from tracker_stim import Writer
 
 OUTSIDE = (200, 800)
 WIDE = (0x0001, 0xFFFF)
+STABLE_PAIRS = {}
 
 
-def hardware_log(value):
-    # a pipeline register that no reset clears can hold 0, whose log the leading-one search gives as 0
-    return 0 if value == 0 else log_value(value)
-
-
-LOGS = [hardware_log(value) for value in range(1024)]
-
-
-def bin_of(luma, mean):
-    return ((LOGS[luma] - LOGS[mean]) >> 5) + CENTER
-
-
-# every (luma, mu0) pair of 10 bits by the bin it lands in, -1 outside the histogram
-GROUPS = {}
-for luma in range(1024):
-    for mean in range(1024):
-        index = bin_of(luma, mean)
-        GROUPS.setdefault(index if 0 <= index < BINS else -1, []).append((luma, mean))
-STABLE_PAIRS = {index: [(luma, mean) for luma, mean in members if 0 < luma < 1023 and 0 < mean < 1023]
-                for index, members in GROUPS.items() if index >= 0}
-
-
-def decide(cfg, count, total, luma_sum, mean_sum):
-    if cfg["en"] and count > 0 and 256 * count >= cfg["maj"] * total:
-        ratio = min(GAIN_MAX, div_even(luma_sum * 16384, mean_sum))
-        if abs(ratio - GAIN_ONE) > cfg["dead"]:
-            return min(max(ratio, cfg["lo"]), cfg["hi"])
-    return GAIN_ONE
-
-
-def peak_of(tracker):
-    peak = [index for index in (tracker.fullest - 1, tracker.fullest, tracker.fullest + 1) if 0 <= index < BINS]
-    return (peak, sum(tracker.count[index] for index in peak), sum(tracker.luma_sum[index] for index in peak),
-            sum(tracker.mean_sum[index] for index in peak))
-
-
-def histogram(pairs, extra_bin=None):
-    tracker = Tracker()
-    if extra_bin is not None:
-        tracker.total += 1
-        if extra_bin >= 0:
-            tracker.count[extra_bin] = 1
-            tracker.most = 1
-            tracker.fullest = extra_bin
-    for luma, mean in pairs:
-        tracker.add(luma, mean)
-    return tracker
-
-
-def escapes(pairs, cfg):
-    """Counts the values of one stray stable sample, counted ahead of the frame, that leave its gain unchanged."""
-    tracker = histogram(pairs)
-    _, count, luma_sum, mean_sum = peak_of(tracker)
-    expected = decide(cfg, count, tracker.total, luma_sum, mean_sum)
-    missed = 0
-    for index, members in GROUPS.items():
-        tracker = histogram(pairs, index)
-        peak, count, luma_sum, mean_sum = peak_of(tracker)
-        if index not in peak:
-            if decide(cfg, count, tracker.total, luma_sum, mean_sum) == expected:
-                missed += len(members)
-            continue
-        missed += sum(1 for luma, mean in members
-                      if decide(cfg, count, tracker.total, luma_sum + luma, mean_sum + mean) == expected)
-    return expected, missed
+def stable_pairs():
+    """Every (luma, mu0) pair of 1 to 1022 by the histogram bin it lands in."""
+    logs = [tracker_model.log_value(value) for value in range(1024)]
+    groups = {}
+    for luma in range(1, 1023):
+        for mean in range(1, 1023):
+            index = ((logs[luma] - logs[mean]) >> 5) + CENTER
+            if 0 <= index < BINS:
+                groups.setdefault(index, []).append((luma, mean))
+    return groups
 
 
 def edge_frame(rng, peak_bin, total):
@@ -100,7 +48,7 @@ def edge_frame(rng, peak_bin, total):
 def run_edge_frame(writer, rng, peak_bin, total, stray):
     """One edge frame. Its last pixel is not stable and leaves stray in the tracker's input register."""
     pairs, cfg = edge_frame(rng, peak_bin, total)
-    unchanged, missed = escapes(pairs, cfg)
+    unchanged, missed = tracker_model.stray_escapes(cfg, pairs)
     assert missed == 0, f"bin {peak_bin}: {missed} stray samples leave the gain unchanged"
     writer.config(cfg["en"], cfg["maj"], cfg["dead"], cfg["lo"], cfg["hi"])
     samples = [(0, luma, mean, True, rng.choice([0, 0, 0, 2])) for luma, mean in pairs]
@@ -112,11 +60,13 @@ def run_edge_frame(writer, rng, peak_bin, total, stray):
 
 def reset(writer):
     writer.file.write("4\n")
-    writer.tracker = Tracker()
+    writer.tracker.reset()
 
 
 def main():
-    path = sys.argv[1]
+    tracker_model.load(sys.argv[1])
+    STABLE_PAIRS.update(stable_pairs())
+    path = sys.argv[2]
     rng = random.Random(5)
     writer = Writer(path)
 

@@ -1,86 +1,18 @@
 #!/usr/bin/env python3
-"""Scenes for the tracker bench, with expected gains from the tracker rules."""
+"""Scenes for the tracker bench, with expected gains from the fixed-point tracker model."""
 
 import math
 import random
 import sys
 
-GAIN_ONE = 16384
-GAIN_MAX = 65535
-LINE_NONE = 4095
-BINS = 40
-CENTER = 20
-
-LOG_TABLE = [int(math.floor(1024 * math.log2(1 + i / 128) + 0.5)) for i in range(128)]
-
-
-def log_value(x):
-    exponent = x.bit_length() - 1
-    normalized = x << (9 - exponent)
-    return 1024 * exponent + LOG_TABLE[(normalized >> 2) & 0x7F]
-
-
-def div_even(numerator, denominator):
-    quotient, remainder = divmod(numerator, denominator)
-    if 2 * remainder > denominator or (2 * remainder == denominator and quotient % 2 == 1):
-        quotient += 1
-    return quotient
-
-
-class Tracker:
-    def __init__(self):
-        self.gain = GAIN_ONE
-        self.carry_gain = GAIN_ONE
-        self.carry_line = LINE_NONE
-        self.cfg = dict(en=0, maj=0, dead=0, lo=GAIN_ONE, hi=GAIN_ONE)
-        self.clear()
-
-    def clear(self):
-        self.count = [0] * BINS
-        self.luma_sum = [0] * BINS
-        self.mean_sum = [0] * BINS
-        self.total = 0
-        self.most = 0
-        self.fullest = CENTER
-
-    def add(self, luma, mean):
-        self.total += 1
-        k = ((log_value(luma) - log_value(mean)) >> 5) + CENTER
-        if 0 <= k < BINS:
-            self.count[k] += 1
-            self.luma_sum[k] += luma
-            self.mean_sum[k] += mean
-            if self.count[k] > self.most:
-                self.most = self.count[k]
-                self.fullest = k
-
-    def finish(self, cut, line):
-        cfg = self.cfg
-        peak = [k for k in (self.fullest - 1, self.fullest, self.fullest + 1) if 0 <= k < BINS]
-        count = sum(self.count[k] for k in peak)
-        luma = sum(self.luma_sum[k] for k in peak)
-        mean = sum(self.mean_sum[k] for k in peak)
-        gain = GAIN_ONE
-        if cfg["en"] and count > 0 and 256 * count >= cfg["maj"] * self.total:
-            ratio = min(GAIN_MAX, div_even(luma * 16384, mean))
-            if abs(ratio - GAIN_ONE) > cfg["dead"]:
-                gain = min(max(ratio, cfg["lo"]), cfg["hi"])
-        if cut:
-            in_force = self.carry_gain if line >= self.carry_line else self.gain
-            self.carry_gain = min(GAIN_MAX, div_even(gain * in_force, 16384))
-            self.carry_line = line
-        else:
-            self.carry_gain = gain
-            self.carry_line = LINE_NONE
-        self.gain = gain
-        self.clear()
-        return (self.gain, self.carry_gain, self.carry_line)
+import tracker_model
+from tracker_model import GAIN_ONE, LINE_NONE
 
 
 class Writer:
     def __init__(self, path):
         self.file = open(path, "w")
-        self.tracker = Tracker()
+        self.tracker = tracker_model.Tracker()
         self.parity = 0
         self.results = []
 
@@ -89,20 +21,22 @@ class Writer:
         self.file.write(f"0 {self.parity} {en} {maj} {dead} {lo} {hi}\n")
         self.pending = dict(en=en, maj=maj, dead=dead, lo=lo, hi=hi)
 
+    def sample(self, sof, eof, cut, stable, line, luma, mean, gap):
+        self.file.write(f"1 {sof} {eof} {cut} {stable} {self.parity} {line} {luma} {mean} {gap}\n")
+        self.tracker.feed(sof, eof, cut, stable, self.parity, line, luma, mean)
+
     def frame(self, samples, cut_line=None, label=""):
         """samples: list of (line, luma, mean, stable, gap)."""
-        self.tracker.cfg = self.pending
+        self.tracker.begin(self.pending)
         last = len(samples) - 1
         for index, (line, luma, mean, stable, gap) in enumerate(samples):
             sof = int(index == 0)
             eof = int(index == last and cut_line is None)
             stable = int(stable and 0 < luma < 1023 and 0 < mean < 1023)
-            self.file.write(f"1 {sof} {eof} 0 {stable} {self.parity} {line} {luma} {mean} {gap}\n")
-            if stable:
-                self.tracker.add(luma, mean)
+            self.sample(sof, eof, 0, stable, line, luma, mean, gap)
         if cut_line is not None:
-            self.file.write(f"1 0 0 1 0 {self.parity} {cut_line} 0 0 0\n")
-        expected = self.tracker.finish(cut_line is not None, cut_line if cut_line is not None else 0)
+            self.sample(0, 0, 1, 0, cut_line, 0, 0, 0)
+        expected = self.tracker.gains()
         self.file.write("2 {} {} {}\n".format(*expected))
         self.results.append((label, expected))
         return expected
@@ -260,7 +194,8 @@ def random_frames(writer, rng, count):
 
 
 def main():
-    path = sys.argv[1]
+    tracker_model.load(sys.argv[1])
+    path = sys.argv[2]
     rng = random.Random(11)
     writer = Writer(path)
     checks = []
