@@ -165,6 +165,7 @@ class Bench {
 
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
+    if (test.has("mask_fg")) hook_mask();
 
     // start from a falling rst_n so that the asynchronous reset is seen
     top_->clk = 0;
@@ -786,6 +787,82 @@ class Bench {
     }
   }
 
+  // foreground pixels of a rectangle, from the model's results, which hold
+  // for the block because its records match the model bit for bit
+
+  struct MaskRule {
+    uint64_t first = 0;
+    uint64_t last = 0;
+    uint32_t x0 = 0, y0 = 0, x1 = 0, y1 = 0;
+    uint64_t low = 0;
+    uint64_t high = 0;
+    std::map<uint64_t, uint64_t> pixels;
+    std::map<uint64_t, uint64_t> foreground;
+  };
+  std::vector<MaskRule> mask_rules_;
+
+  void hook_mask() {
+    uint64_t frames = static_cast<uint64_t>(test_.number("frames", 8));
+    for (const std::string& text : test_.all("mask_fg")) {
+      auto words = CaseFile::words(text);
+      if (words.size() != 8) {
+        fail("mask_fg needs first and last frame, x0 y0 x1 y1, and the lowest and highest count");
+        continue;
+      }
+      MaskRule rule;
+      rule.first = std::stoull(words[0]);
+      rule.last = words[1] == "end" ? frames - 1 : std::stoull(words[1]);
+      rule.x0 = std::stoul(words[2]);
+      rule.y0 = std::stoul(words[3]);
+      rule.x1 = std::stoul(words[4]);
+      rule.y1 = std::stoul(words[5]);
+      rule.low = std::stoull(words[6]);
+      rule.high = std::stoull(words[7]);
+      if (rule.first > rule.last || rule.last >= frames) fail("mask_fg frames outside the run");
+      mask_rules_.push_back(rule);
+    }
+    auto before = model_.on_pair;
+    model_.on_pair = [this, before](uint64_t frame, const Config& cfg, const PixelIn* pixels,
+                                    int count, uint64_t pair, const PairOut& out,
+                                    uint32_t gain) {
+      if (before) before(frame, cfg, pixels, count, pair, out, gain);
+      for (MaskRule& rule : mask_rules_) {
+        if (frame < rule.first + epoch_first_ || frame > rule.last + epoch_first_) continue;
+        for (int index = 0; index < count; index++) {
+          const PixelIn& pixel = pixels[index];
+          if (pixel.pad || pixel.x < rule.x0 || pixel.x > rule.x1 || pixel.line < rule.y0 ||
+              pixel.line > rule.y1) {
+            continue;
+          }
+          rule.pixels[frame - epoch_first_]++;
+          if (out.res[index].fg) rule.foreground[frame - epoch_first_]++;
+        }
+      }
+    };
+  }
+
+  void check_mask() {
+    for (size_t index = 0; index < mask_rules_.size(); index++) {
+      MaskRule& rule = mask_rules_[index];
+      uint64_t area = static_cast<uint64_t>(rule.x1 - rule.x0 + 1) * (rule.y1 - rule.y0 + 1);
+      std::string counts;
+      for (uint64_t frame = rule.first; frame <= rule.last; frame++) {
+        uint64_t fg = rule.foreground[frame];
+        counts += " " + std::to_string(fg);
+        if (rule.pixels[frame] != area) {
+          fail("mask_fg " + std::to_string(index) + ": frame " + std::to_string(frame) + " has " +
+               std::to_string(rule.pixels[frame]) + " of " + std::to_string(area) + " pixels");
+        } else if (fg < rule.low || fg > rule.high) {
+          fail("mask_fg " + std::to_string(index) + ": frame " + std::to_string(frame) + " has " +
+               std::to_string(fg) + " foreground pixels, expected " + std::to_string(rule.low) +
+               " to " + std::to_string(rule.high));
+        }
+      }
+      std::printf("  foreground in (%u,%u)-(%u,%u), frames %" PRIu64 " to %" PRIu64 ":%s\n",
+                  rule.x0, rule.y0, rule.x1, rule.y1, rule.first, rule.last, counts.c_str());
+    }
+  }
+
   ChromaMeans drift_before_;
   bool drift_measured_ = false;
   bool bypass_check_ = false;
@@ -1373,6 +1450,7 @@ int Bench::run() {
   report_accuracy();
   check_chroma_drift();
   check_bypass();
+  check_mask();
   return failures_ ? 1 : 0;
 }
 
