@@ -146,6 +146,64 @@ its result is printed.
      - gain exactly one on a static scene, +30% and -30% steps followed in
        one frame, no gain from a dark walker over a tenth of the frame, a
        frozen zone under a step
+   * - ``top_left_object``
+     - a red box (Cb 480, Cr 700) put down on a grey floor (Cr 512) at the
+       reset values of the registers, foreground by luma and then by chroma,
+       and background from the frame given under Absorption time
+   * - ``top_chroma_box``
+     - the Cr of a box steps from 512 to 560 while its luma stays, so its
+       pairs are background by luma and foreground by chroma. The chroma
+       means learn in every frame and the pairs return to background after
+       28 frames
+   * - ``top_color_switch``
+     - MODE.COLOR set at the frame boundary where a mono source with neutral
+       chroma turns to color. The switch invalidates the model, so no pixel
+       is foreground in any frame after the first
+   * - ``top_color_light_up``
+     - a +30% step on patches of saturated color: the gain read after the
+       step frame lies within 0x5000 to 0x5600 as in ``top_track_up``, and
+       every pixel is background again in the next frame, the chroma offsets
+       included
+
+The ``mask_fg`` lines of a case bound the number of foreground pixels in a
+rectangle, frame by frame. The mask is not yet on a port, so the counts come
+from the block model's per-pixel results, whose records the harness compares
+with the block's bit for bit. Every frame of the range must have been
+processed in full, or the check fails.
+
+Absorption time
+~~~~~~~~~~~~~~~
+
+An object put down on a converged background matches no component in its
+first frame, so it replaces slot 2 with weight w_init. After the
+renormalization of that frame the background component keeps
+
+  w_b = (1 - alpha) / (1 - alpha + w_init)
+
+From then on the object's component matches in every frame and the
+background component's weight falls by the factor (1 - alpha) per frame. The
+background component stays ahead of the object's component for as long as its
+weight is the larger one, so the object is background by luma from frame k
+after its arrival, with k the smallest integer for which
+
+  w_b (1 - alpha)^(k - 1) < T
+
+With the reset values alpha = 1/32, T = 0.7 and w_init = 0.05, w_b = 0.951
+and k = 11.
+
+A colored object is then still foreground by chroma. Both pixels of its pairs
+are now background by luma, so the chroma means are updated in every frame
+and the chroma distance shrinks by the factor (1 - alpha) per update. The
+pair is background once q0 (1 - alpha)^(2j) <= ``chroma_thresh`` after j
+updates, where q0 is the squared chroma distance at the start. The red box of
+``top_left_object`` starts at q0 = 32^2 + 188^2 = 36,368, and with the
+threshold at 400 it needs j = 72. The whole absorption therefore takes
+11 + 72 = 83 frames. The box is put down at frame 20, and the case checks
+that it is foreground from frame 20 to frame 101 and that no pixel of the
+frame is foreground from frame 103 on. In frame 102 the squared distance lies
+within 0.2% of the threshold, so that frame is only compared bit for bit. The box of ``top_chroma_box`` is background
+by luma throughout and starts at q0 = 48^2, so it is foreground up to frame
+27 after the step and background from frame 28 (j = 28).
 
 Cover points
 ------------

@@ -35,9 +35,9 @@ $(TOP_BUILD)/cov/Vegb_top: $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS)
 	verilator $(TOP_VFLAGS) --coverage-line \
 	  --Mdir $(TOP_BUILD)/cov -CFLAGS "$(TOP_CFLAGS)" $(abspath $(TOP_SOURCES))
 
-# scenes; numpy missing makes these fail
+# scenes, remade when their options here change; numpy missing makes these fail
 define TOP_SCENE
-$(TOP_SCENES)/$(1).raw: dv/scenes/$(2).py dv/scenes/scene_common.py
+$(TOP_SCENES)/$(1).raw: dv/scenes/$(2).py dv/scenes/scene_common.py dv/top/rules.mk
 	mkdir -p $(TOP_SCENES)
 	python3 dv/scenes/$(2).py --out $$@ $(3)
 TOP_SCENE_FILES += $(TOP_SCENES)/$(1).raw
@@ -54,6 +54,15 @@ $(eval $(call TOP_SCENE,strip_3840x32,walkers,--width 3840 --height 32 --frames 
 $(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 300 --noise 6 --seed 9))
 $(eval $(call TOP_SCENE,chroma_step_64x32,chroma_step,--width 64 --height 32 --frames 220 \
   --noise 1 --chroma-noise 1 --cb 512 --cr 490 --step 20:532 --seed 10))
+$(eval $(call TOP_SCENE,left_object_64x32,left_object,--width 64 --height 32 --frames 108 \
+  --noise 0.5 --chroma-noise 0 --at 20 --box 24 8 39 19 --box-luma 200 --box-cb 480 --box-cr 700 \
+  --seed 11))
+$(eval $(call TOP_SCENE,chroma_box_64x32,left_object,--width 64 --height 32 --frames 53 \
+  --noise 0.5 --chroma-noise 0 --at 20 --box 24 8 39 19 --box-cr 560 --seed 12))
+$(eval $(call TOP_SCENE,color_switch_64x32,color_switch,--width 64 --height 32 --frames 20 \
+  --noise 0.5 --chroma-noise 0.5 --switch 12 --seed 13))
+$(eval $(call TOP_SCENE,color_light_up_64x32,color_lighting,--width 64 --height 32 --frames 10 \
+  --noise 0.5 --chroma-noise 0.5 --step 6:1.3 --seed 14))
 
 .PHONY: test-top test-stress accuracy top-scenes top-coverage
 top-scenes: $(TOP_SCENE_FILES)
