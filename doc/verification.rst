@@ -182,9 +182,11 @@ renormalization of that frame the background component keeps
 
 From then on the object's component matches in every frame and the
 background component's weight falls by the factor (1 - alpha) per frame. The
-background component stays ahead of the object's component for as long as its
-weight is the larger one, so the object is background by luma from frame k
-after its arrival, with k the smallest integer for which
+object's component is sorted behind the background component until its
+w/sigma is the larger one, which with similar variances takes until the
+weights cross near one half. Before that, the cumulative weight ahead of the
+object is w_b (1 - alpha)^(k - 1) in frame k after the arrival, so the object
+is background by luma from the first frame k for which
 
   w_b (1 - alpha)^(k - 1) < T
 
@@ -201,9 +203,11 @@ threshold at 400 it needs j = 72. The whole absorption therefore takes
 11 + 72 = 83 frames. The box is put down at frame 20, and the case checks
 that it is foreground from frame 20 to frame 101 and that no pixel of the
 frame is foreground from frame 103 on. In frame 102 the squared distance lies
-within 0.2% of the threshold, so that frame is only compared bit for bit. The box of ``top_chroma_box`` is background
-by luma throughout and starts at q0 = 48^2, so it is foreground up to frame
-27 after the step and background from frame 28 (j = 28).
+within 0.2% of the threshold, so that frame is only compared bit for bit.
+
+The box of ``top_chroma_box`` is background by luma throughout and starts at
+q0 = 48^2, so it is foreground up to frame 27 after the step and background
+from frame 28 (j = 28).
 
 Cover points
 ------------
