@@ -73,7 +73,8 @@ uint32_t egb_trk_log(uint32_t value) {
 
 // Counts the stray stable samples, one of every 10-bit luma and mu0 counted
 // ahead of a frame of stable samples, after which the frame's gain equals
-// the gain without the stray, which is returned in unchanged_gain.
+// the gain without the stray, which is returned in unchanged_gain. A stray
+// value of 0 is logged as 0, as the tracker's leading-one search gives it.
 uint64_t egb_trk_stray_escapes(int enable, uint32_t majority, uint32_t dead,
                                uint32_t clamp_low, uint32_t clamp_high,
                                int count, const uint32_t* luma,
