@@ -43,9 +43,10 @@ that test is not yet written or does not yet pass.
      - high
      - Chroma update gated on the luma decision alone, gain applied to the
        chroma offsets, a mono/color change invalidates the model.
-     - ``make test-engine`` checks the chroma gate bit for bit. The
-       left-object, mono to color and colored lighting-step scenes are in the
-       test plan and not yet written
+     - ``make test-engine`` checks the chroma gate bit for bit.
+       ``make test-top``: ``top_left_object`` (background 83 frames after it
+       is put down), ``top_chroma_box``, ``top_color_switch`` and
+       ``top_color_light_up``
    * - R4
      - 4K, line 1000 short, then the next start of frame. The cut frame never
        reaches full acknowledgement, so the next frame's fetch waits forever.

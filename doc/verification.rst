@@ -236,8 +236,6 @@ release. They are kept here so that they are written with those units.
 
 * A thin bright strap over a converged background under 5x5 morphology must
   stay visible in the denoised output.
-* A left object, a mono to color switch and a lighting step on a colored
-  scene must all return to background.
 * Output noise on converged background at alpha 1/32 within 1.5 dB of the
   EMA floor.
 * Morphology output equal to SciPy's binary opening and closing.
