@@ -218,7 +218,9 @@ padding in the pair; half pair; gain above and below one; carry gain; mono
 and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
 stable samples; a match at each rank; no match with and without replacement;
 foreground by chroma; weights reaching one; a cut after an odd pixel and at a
-line end.
+line end; a written record that is out of order when slot 0 is read at full
+precision, and one of those where the clamp of slot 0's coarse variance
+decided the order.
 
 The DMA and top-level testbenches reach their cover points through directed
 cases rather than counters: bursts split at 4 KB and straddling lines (widths
