@@ -13,6 +13,7 @@ COMMON_SRC := rtl/egb_pkg.sv rtl/egb_reset_sync.sv rtl/egb_fifo.sv rtl/egb_ram_1
 TEST_TARGETS :=
 
 include $(sort $(wildcard dv/*/rules.mk))
+include syn/pnr/rules.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit clean
 
