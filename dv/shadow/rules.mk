@@ -65,3 +65,53 @@ test-shadow: $(SHADOW_BUILD)/harness/Vtb_shadow_top $(SHADOW_BUILD)/timing.txt $
 	exit $$status
 
 TEST_TARGETS += test-shadow
+
+# the same harness with expected classes from the shadow model of the block model
+SHADOW_MODEL_STIM := $(SHADOW_BUILD)/shadow_model_stim
+SHADOW_MODEL_SOURCES := dv/shadow/shadow_model_stim.cpp dv/top/model/egb_shadow_model.cpp
+SHADOW_MODEL_HEADERS := dv/top/model/egb_shadow_model.h dv/model/egb_model.h
+# name: seed, widths, heights, repeats, cut frames
+SHADOW_MODEL_SETS := mrand:11:64,65,130:32,33:3:6 mcuts:12:64,130:32,33:1:16 \
+  mwide:13:3840:32,33:1:3 mtiming:14:3840,130,64:32,33:1:0
+# the reference script's sets, their expected classes replaced by the model's
+SHADOW_RECHECKS := small mixed edges wide
+
+$(SHADOW_MODEL_STIM): $(SHADOW_MODEL_SOURCES) $(SHADOW_MODEL_HEADERS)
+	mkdir -p $(SHADOW_BUILD)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top/model -o $@ $(SHADOW_MODEL_SOURCES)
+
+define SHADOW_MODEL_SET
+$(SHADOW_BUILD)/$(word 1,$(1)).txt: $(SHADOW_MODEL_STIM)
+	$(SHADOW_MODEL_STIM) --out $$@ --seed $(word 2,$(1)) --widths $(word 3,$(1)) \
+	  --heights $(word 4,$(1)) --repeat $(word 5,$(1)) --cuts $(word 6,$(1))
+endef
+
+$(foreach set,$(SHADOW_MODEL_SETS),$(eval $(call SHADOW_MODEL_SET,$(subst :, ,$(set)))))
+
+# windows and chroma samples on the limits and one LSB either side, at every frame edge
+$(SHADOW_BUILD)/medges.txt: $(SHADOW_MODEL_STIM)
+	$(SHADOW_MODEL_STIM) --out $@ --seed 17 --edges
+
+$(SHADOW_BUILD)/model_%.txt: $(SHADOW_BUILD)/%.txt $(SHADOW_MODEL_STIM)
+	$(SHADOW_MODEL_STIM) --out $@ --seed 1 --recheck $<
+
+.PHONY: test-shadow-model
+test-shadow-model: $(SHADOW_BUILD)/harness/Vtb_shadow_top $(SHADOW_BUILD)/medges.txt \
+    $(foreach set,$(SHADOW_MODEL_SETS),$(SHADOW_BUILD)/$(word 1,$(subst :, ,$(set))).txt) \
+    $(foreach set,$(SHADOW_RECHECKS),$(SHADOW_BUILD)/model_$(set).txt)
+	@status=0; \
+	for run in "medges +seed=21 +valid=80 +ready=70" \
+	    "medges +seed=24 +valid=100 +ready=100 +verilator+rand+reset+2 +verilator+seed+24" \
+	    "mrand +seed=22 +valid=60 +ready=90 +verilator+rand+reset+2 +verilator+seed+22" \
+	    "mrand +seed=27 +valid=100 +ready=100" \
+	    "mcuts +seed=25 +valid=90 +ready=50" "mcuts +seed=26 +valid=100 +ready=100" \
+	    "mwide +seed=23 +valid=90 +ready=90" "mtiming +timing" \
+	    "model_small +seed=1 +valid=70 +ready=70" "model_mixed +seed=2 +valid=40 +ready=90" \
+	    "model_edges +seed=7 +valid=90 +ready=90" "model_wide +seed=4 +valid=100 +ready=100"; do \
+	  set -- $$run; set=$$1; shift; \
+	  echo "shadow $$set $$*"; \
+	  $(SHADOW_BUILD)/harness/Vtb_shadow_top +file=$(SHADOW_BUILD)/$$set.txt "$$@" || status=1; \
+	done; \
+	exit $$status
+
+TEST_TARGETS += test-shadow-model
