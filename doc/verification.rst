@@ -35,12 +35,18 @@ Models
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
        calling the engine and tracker models
+   * - shadow classifier model (``dv/top/model/egb_shadow_model.cpp``)
+     - the classes of one frame from its engine results and settings, written
+       from `Shadow classifier` by an engineer who read neither the RTL nor
+       the shadow reference: window sums, ratio products, chroma test,
+       padding, mono, shadow off and the pixels sent before a cut marker. It
+       gives the expected classes of ``test-shadow-model`` and is part of the
+       block model, for the top-level check once the classifier is connected
    * - shadow reference (``dv/shadow/shadow_ref.py``)
-     - a NumPy computation of the shadow classifier's window sums, ratio
-       bounds and chroma test, used by the classifier's own testbench. It was
-       written by the classifier's designer, so a misreading of the
-       specification shared by both would pass. The block model checks the
-       classifier at the top level once it is connected there.
+     - a NumPy computation of the same rules, written by the classifier's
+       designer, which gives the expected classes of ``test-shadow``. It
+       agrees with the shadow classifier model on every pixel of the
+       reference's own sets
    * - morphology reference (``dv/morph/morph_ref.py``)
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
@@ -90,6 +96,19 @@ Testbenches
        heights 32 and 33, cut frames followed by good frames, cuts around the
        one-line delay and a marker with no pixel, random valid and ready
        deassertion, back-to-back frames, and the drain and blanking bounds
+   * - ``test-shadow-model``
+     - shadow classifier
+     - the testbench of ``test-shadow`` with expected classes from the shadow
+       classifier model: random scenes with shadow patches, initialized
+       pairs, short lines and lone padding pixels, widths 64, 65, 130 and
+       3840, heights 32 and 33, runs of cut frames with cuts at 0, 1, W,
+       W + 1, W + 2 and in the last line, the drain and blanking bounds,
+       and a set with a window or chroma sample of each edge and inner
+       position put exactly on ``shadow_lo``, ``shadow_hi`` or the chroma
+       limit and one LSB to either side (limits 0 and 255, lo equal to and
+       above hi, mono, shadow off). The sets of ``test-shadow`` run again
+       with the model's classes, and the generator fails when a boundary
+       kind has no pixel
    * - ``test-morph``
      - mask morphology
      - random masks with shadow bits and padding, 3x3 and 5x5, widths 64,
