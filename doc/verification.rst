@@ -101,7 +101,7 @@ Testbenches
      - the testbench of ``test-shadow`` with expected classes from the shadow
        classifier model: random scenes with shadow patches, initialized
        pairs, short lines and lone padding pixels, widths 64, 65, 130 and
-       3840, heights 32 and 33, runs of cut frames with cuts at 0, 1, W,
+       3840, heights 32 and 33 and a 64x2160 run, runs of cut frames with cuts at 0, 1, W,
        W + 1, W + 2 and in the last line, the drain and blanking bounds,
        and a set with a window or chroma sample of each edge and inner
        position put exactly on ``shadow_lo``, ``shadow_hi`` or the chroma

@@ -72,7 +72,7 @@ SHADOW_MODEL_SOURCES := dv/shadow/shadow_model_stim.cpp dv/top/model/egb_shadow_
 SHADOW_MODEL_HEADERS := dv/top/model/egb_shadow_model.h dv/model/egb_model.h
 # name: seed, widths, heights, repeats, cut frames
 SHADOW_MODEL_SETS := mrand:11:64,65,130:32,33:3:6 mcuts:12:64,130:32,33:1:16 \
-  mwide:13:3840:32,33:1:3 mtiming:14:3840,130,64:32,33:1:0
+  mwide:13:3840:32,33:1:3 mtall:15:64:2160:2:1 mtiming:14:3840,130,64:32,33:1:0
 # the reference script's sets, their expected classes replaced by the model's
 SHADOW_RECHECKS := small mixed edges wide
 
@@ -105,7 +105,8 @@ test-shadow-model: $(SHADOW_BUILD)/harness/Vtb_shadow_top $(SHADOW_BUILD)/medges
 	    "mrand +seed=22 +valid=60 +ready=90 +verilator+rand+reset+2 +verilator+seed+22" \
 	    "mrand +seed=27 +valid=100 +ready=100" \
 	    "mcuts +seed=25 +valid=90 +ready=50" "mcuts +seed=26 +valid=100 +ready=100" \
-	    "mwide +seed=23 +valid=90 +ready=90" "mtiming +timing" \
+	    "mwide +seed=23 +valid=90 +ready=90" "mtall +seed=28 +valid=95 +ready=95" \
+	    "mtiming +timing" \
 	    "model_small +seed=1 +valid=70 +ready=70" "model_mixed +seed=2 +valid=40 +ready=90" \
 	    "model_edges +seed=7 +valid=90 +ready=90" "model_wide +seed=4 +valid=100 +ready=100"; do \
 	  set -- $$run; set=$$1; shift; \
