@@ -49,6 +49,12 @@ struct Coverage {
   long disabled = 0;
 };
 
+struct Misses {
+  long lo = 0;
+  long hi = 0;
+  long mid = 0;
+};
+
 std::mt19937 rng;
 
 uint32_t draw(uint32_t lo, uint32_t hi) {
@@ -281,7 +287,7 @@ bool solve_window(Frame& frame, uint32_t x, uint32_t y, uint32_t limit) {
 }
 
 // every window at the frame edge and a spread of inner ones put on a limit
-void place_targets(Frame& frame, Coverage& misses) {
+void place_targets(Frame& frame, Misses& misses) {
   const uint32_t width = frame.cfg.width;
   const uint32_t height = frame.cfg.height;
   std::vector<uint32_t> xs;
@@ -307,8 +313,8 @@ void place_targets(Frame& frame, Coverage& misses) {
         const uint32_t limit = kind == 0 ? frame.cfg.lo : frame.cfg.hi;
         shade_window(frame, x, y, limit);
         if (!solve_window(frame, x, y, limit)) {
-          misses.lo_exact += kind == 0;
-          misses.hi_exact += kind == 1;
+          misses.lo += kind == 0;
+          misses.hi += kind == 1;
           continue;
         }
         switch (draw(0, 4)) {
@@ -332,7 +338,7 @@ void place_targets(Frame& frame, Coverage& misses) {
       } else if (kind <= 3) {
         // own or partner channel on the chroma limit, a quarter to either side
         shade_window(frame, x, y, mid);
-        if (!solve_window(frame, x, y, mid)) misses.lo_near++;
+        if (!solve_window(frame, x, y, mid)) misses.mid++;
         const int32_t error = sign * (edge + offset);
         if (kind == 2 || partner >= width) {
           set_channel(frame, x, y, error);
@@ -359,7 +365,7 @@ void place_targets(Frame& frame, Coverage& misses) {
       } else {
         // the partner as padding, own channel on the limit
         shade_window(frame, x, y, mid);
-        if (!solve_window(frame, x, y, mid)) misses.lo_near++;
+        if (!solve_window(frame, x, y, mid)) misses.mid++;
         set_channel(frame, x, y, sign * (edge + offset));
         if (partner < width && partner > x && (y % 2)) {
           Result& p = at(frame, partner, y);
@@ -605,9 +611,9 @@ int main(int argc, char** argv) {
   }
 
   if (edges) {
-    // every setting kind, mono and shadow off included, on widths 64, 65 and 130
+    // every setting kind, mono and shadow off included, on even and odd widths
     const uint32_t sizes[][2] = {{64, 32}, {130, 33}, {65, 32}, {64, 33}, {130, 32}, {66, 33}};
-    Coverage misses;
+    Misses misses;
     for (int f = 0; f < 24; f++) {
       Frame frame;
       frame.cfg.width = sizes[f % 6][0];
@@ -636,8 +642,8 @@ int main(int argc, char** argv) {
     }
     for (const Frame& frame : frames) count(frame, cover);
     print_coverage(out, cover);
-    std::printf("  targets left unsolved: %ld on lo, %ld on hi, %ld at mid\n", misses.lo_exact,
-                misses.hi_exact, misses.lo_near);
+    std::printf("  targets left unsolved: %ld on lo, %ld on hi, %ld at mid\n", misses.lo,
+                misses.hi, misses.mid);
     if (!cover.lo_exact || !cover.hi_exact || !cover.lo_near || !cover.hi_near ||
         !cover.chroma_exact || !cover.chroma_over || !cover.partner_fail || !cover.zero_mean ||
         !cover.shadow) {
