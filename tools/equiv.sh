@@ -41,6 +41,13 @@ gatesyn ref --top "$top" $libs $params -D EGB_RAM_MACROS --findings "$workdir/in
   tail -20 "$workdir/ref.log"
   exit 1
 }
+# an x of the reference may take any value where it reads one, as gatesyn help ref advises
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$workdir/in/ref.findings"; then
+  golden_x=dont_care
+  echo "$top: the reference holds x, so golden_x is dont_care:"
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$workdir/in/ref.findings"
+fi
 cp "$netlist" "$workdir/in/net.v"
 cp -r "$stages" "$workdir/in/st"
 
@@ -52,7 +59,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
@@ -65,5 +72,5 @@ JOB
 status=0
 (cd "$workdir" && eqcheck --config job.yaml >eqcheck.log 2>&1) || status=$?
 tail -5 "$workdir/eqcheck.log"
-echo "$top: equivalence exit $status"
+echo "$top: equivalence exit $status, golden_x $golden_x"
 exit $status
