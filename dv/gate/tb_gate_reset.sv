@@ -175,7 +175,7 @@ module tb_gate_reset;
     unknown_count = 0;
     rst_n = 1'b0;
 
-    // two clocks for the synchronizer to assert its reset, then check while held
+    // let the clock run twice, then check while the reset is held
     repeat (2) @(posedge clk);
     for (int unsigned cycle = 2; cycle < RESET_CLOCKS; cycle++) begin
       @(negedge clk);

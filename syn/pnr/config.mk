@@ -16,8 +16,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan
+# floorplan; the reset synchronizer is too small for the power straps at any
+# utilization, so it gets a fixed core
+ifeq ($(PNR_UNIT),egb_reset_sync)
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+else
 export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
@@ -29,4 +35,5 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* XOR2x2_* XNO
 
 # hooks
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))dont_use.tcl
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

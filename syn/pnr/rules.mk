@@ -1,5 +1,5 @@
-PNR_UNITS ?= egb_engine egb_frame_ctrl egb_tracker egb_fetch egb_writeback egb_regs \
-  egb_out egb_reset_sync
+PNR_UNITS ?= egb_fetch egb_reset_sync egb_engine egb_frame_ctrl egb_tracker egb_writeback \
+  egb_regs egb_out
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_CORES ?= 4
