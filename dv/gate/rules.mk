@@ -8,7 +8,7 @@ GATE_VFLAGS := --cc --exe --build -j 4 --x-assign unique --x-initial unique -Wno
 
 .PHONY: gate-top gate-reset
 
-$(GATE_NETLIST):
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/egb.sdc
 	$(MAKE) synth
 
 # the top-level harness on the synthesized netlist, with a random start state; the
