@@ -221,6 +221,21 @@ class AxiMem {
   void write_bytes(uint64_t addr, const uint8_t* src, size_t n) {
     for (size_t i = 0; i < n; i++) write_byte(addr + i, src[i]);
   }
+  bool written(uint64_t addr) const {
+    auto it = pages_.find(addr >> 12);
+    return it != pages_.end() && it->second->valid[addr & 0xFFF];
+  }
+  // marks bytes as never written, so a later read sees uninit() again
+  void forget(uint64_t addr, size_t n) {
+    for (size_t i = 0; i < n; i++) {
+      auto it = pages_.find((addr + i) >> 12);
+      if (it != pages_.end()) it->second->valid[(addr + i) & 0xFFF] = 0;
+    }
+  }
+
+  // holds awready and wready low for the next cycles
+  void pause_writes(uint64_t cycles) { write_pause_until_ = cycle_ + 1 + cycles; }
+  bool writes_paused() const { return cycle_ < write_pause_until_; }
 
   // one clock edge
   void tick(const AxiMgr& in) {
@@ -266,6 +281,7 @@ class AxiMem {
   uint64_t cycle_ = 0;
   uint64_t rd_number_ = 0;
   uint64_t wr_number_ = 0;
+  uint64_t write_pause_until_ = 0;
   AxiSub out_;
   AxiMgr prev_;
   AxiSub prev_sub_;
@@ -528,6 +544,7 @@ class AxiMem {
     size_t open_writes = aw_q_.size() + b_q_.size();
     next.awready = open_writes < cfg_.wr_accept_max && !chance(cfg_.stall_aw);
     next.wready = w_q_.size() < cfg_.w_buffer_max && !chance(cfg_.stall_w);
+    if (writes_paused()) next.awready = next.wready = false;
 
     if (r_hold) {
       std::copy(out_.rdata, out_.rdata + MAX_DATA_WORDS, next.rdata);

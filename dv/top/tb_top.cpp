@@ -17,6 +17,7 @@
 #include "egb_model.h"
 #include "egb_reg_model.h"
 #include "egb_top_model.h"
+#include "mask_port.h"
 #include "scene_file.h"
 #include "stream_sink.h"
 #include "verilated.h"
@@ -114,6 +115,7 @@ class Bench {
     mem_->uninit = garbage_byte;
     model_.garbage = garbage_record;
     hook_memory();
+    hook_mask_port();
 
     ApbDriver::Port apb;
     apb.psel = &top_->apb_psel;
@@ -203,11 +205,7 @@ class Bench {
     top_->m_axi_model_rresp = out.rresp;
     top_->m_axi_model_rlast = out.rlast;
     axi_mem::wide_set(top_->m_axi_model_rdata, out.rdata, 16);
-    top_->m_axi_mask_awready = 1;
-    top_->m_axi_mask_wready = 1;
-    top_->m_axi_mask_bvalid = 0;
-    top_->m_axi_mask_bid = 0;
-    top_->m_axi_mask_bresp = 0;
+    mask_port_->drive(*top_);
   }
 
   axi_mem::AxiMgr sample_memory() {
@@ -251,6 +249,7 @@ class Bench {
       if (in.awvalid && mem_->out().awready) aw_check(in);
       mem_->tick(in);
     }
+    mask_port_->before_edge(*top_, in_reset_, cycle_);
 
     top_->clk = 1;
     top_->eval();
@@ -316,10 +315,6 @@ class Bench {
       return;
     }
     if (in_reset_) return;
-    if (top_->m_axi_mask_awvalid || top_->m_axi_mask_wvalid ||
-        !top_->m_axi_mask_bready) {
-      if (mask_errors_++ == 0) fail("mask port is not idle");
-    }
     if (release_cycles_ > 3 && !top_->s_axis_video_tready) {
       if (tready_errors_++ == 0) fail("s_axis_video_tready low out of reset");
     }
@@ -380,6 +375,14 @@ class Bench {
         if (burst.strobes[at + 32]) addrs.push_back(addr + kRecordBytes);
       }
       model_.on_write_resp(addrs, resp);
+    };
+  }
+
+  void hook_mask_port() {
+    mask_port_.reset(new MaskPort<Vegb_top>(test_, seed_));
+    mask_port_->fail = [this](const std::string& text) { fail(text); };
+    mask_port_->on_response = [this](const axi_mem::Burst&, uint32_t resp, uint64_t) {
+      if (resp != axi_mem::RESP_OKAY) model_.events[kEvMaskError]++;
     };
   }
 
@@ -820,6 +823,7 @@ class Bench {
     video_->flush();
     sink_->reset();
     mem_->reset();
+    mask_port_->reset();
     observed_.clear();
     irq_busy_ = false;
     gain_due_.clear();
@@ -885,6 +889,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vegb_top> top_;
   std::unique_ptr<axi_mem::AxiMem> mem_;
+  std::unique_ptr<MaskPort<Vegb_top>> mask_port_;
   std::unique_ptr<ApbDriver> apb_;
   std::unique_ptr<VideoSource> video_;
   std::unique_ptr<StreamSink> sink_;
@@ -913,7 +918,6 @@ class Bench {
   bool in_reset_ = true;
   uint64_t release_cycles_ = 0;
   uint64_t reset_errors_ = 0;
-  uint64_t mask_errors_ = 0;
   uint64_t tready_errors_ = 0;
   uint64_t output_errors_ = 0;
   uint64_t output_beats_ = 0;
@@ -1098,7 +1102,8 @@ bool Bench::drain() {
   bool compare = test_.number("compare", 1) != 0;
   auto quiet = [this, compare] {
     model_.advance();
-    bool done = video_->idle() && mem_->idle() && !apb_->busy() && !irq_busy_;
+    bool done = video_->idle() && mem_->idle() && mask_port_->idle() && !apb_->busy() &&
+                !irq_busy_;
     if (compare) {
       done = done && !model_.beats_pending() && model_.out.empty() &&
              observed_.empty() && !model_.writes_pending() &&
@@ -1213,6 +1218,8 @@ void Bench::final_checks() {
     std::printf("  a port was active in %" PRIu64 " cycles of reset\n", reset_errors_);
   }
   if (mem_->counters().violations) fail("model port protocol violations");
+  mask_port_->final_checks();
+  mask_port_->report();
   if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
 
   // stream rate per line, and the spacing of line ends within a frame
