@@ -23,6 +23,8 @@ class MaskPort {
   static constexpr int kBeatBytes = 16;
 
   std::function<void(const std::string&)> fail;
+  // every AW taken
+  std::function<void(const axi_mem::Burst&, uint64_t cycle)> on_burst;
   // every write response, with the burst it answers
   std::function<void(const axi_mem::Burst&, uint32_t resp, uint64_t cycle)> on_response;
   // every W beat once it is paired with its AW
@@ -31,7 +33,8 @@ class MaskPort {
       on_beat;
 
   // case key mask_mem: lat=LO:HI stall=P accept=N max_beats=N slverr=B,B
-  // decerr=B,B block=B:CYCLES, bursts numbered from 0 over the whole run
+  // decerr=B,B block=B:CYCLES b_lat=B:CYCLES, bursts numbered from 0 over
+  // the whole run
   MaskPort(const CaseFile& test, uint32_t seed) {
     auto settings = CaseFile::pairs(test.get("mask_mem"));
     axi_mem::Config mem;
@@ -57,6 +60,15 @@ class MaskPort {
       rule.resp = item.second;
       mem.rules.push_back(rule);
     }
+    for (const std::string& text : list(settings, "b_lat")) {
+      size_t colon = text.find(':');
+      if (colon == std::string::npos) continue;
+      axi_mem::LatencyRule rule;
+      rule.write = true;
+      rule.burst_number = std::stoll(text.substr(0, colon));
+      rule.latency = std::stoul(text.substr(colon + 1));
+      mem.latency_rules.push_back(rule);
+    }
     for (const std::string& text : list(settings, "block")) {
       size_t colon = text.find(':');
       if (colon == std::string::npos) continue;
@@ -77,6 +89,8 @@ class MaskPort {
   uint64_t last_response_cycle() const { return last_response_cycle_; }
   uint64_t first_valid_cycle() const { return first_valid_cycle_; }
   bool idle() const { return mem_->idle(); }
+  // the mask chain's reset rule: bready low in reset and high out of it
+  bool bready_low_in_reset = false;
 
   // drops every burst in flight and keeps the memory, as the block's reset
   void reset() {
@@ -97,9 +111,16 @@ class MaskPort {
   void before_edge(Top& top, bool in_reset, uint64_t cycle) {
     bool aw = top.m_axi_mask_awvalid;
     bool w = top.m_axi_mask_wvalid;
+    now_ = cycle;
     if (in_reset) {
-      // the reset check of every port covers this
+      if (bready_low_in_reset && top.m_axi_mask_bready && reset_bready_errors_++ == 0) {
+        fail("m_axi_mask_bready high in reset");
+      }
       return;
+    }
+    if (bready_low_in_reset && release_cycles_ >= 4 && !top.m_axi_mask_bready &&
+        bready_errors_++ == 0) {
+      fail("m_axi_mask_bready low out of reset");
     }
     if (release_cycles_ < 2 && (aw || w) && early_errors_++ == 0) {
       fail("mask port valid in the first two cycles after the reset release");
@@ -161,17 +182,21 @@ class MaskPort {
 
  private:
   void hook() {
+    // callbacks carry the harness cycle, which runs on through reset
     mem_->on_w_beat = [this](const axi_mem::Burst& burst, uint32_t beat, uint64_t addr,
-                             const uint32_t* data, uint64_t strb, bool, uint64_t cycle) {
+                             const uint32_t* data, uint64_t strb, bool, uint64_t) {
       beats_total_++;
-      if (on_beat) on_beat(burst, beat, addr, data, strb, cycle);
+      if (on_beat) on_beat(burst, beat, addr, data, strb, now_);
     };
-    mem_->on_aw = [this](const axi_mem::Burst&, uint64_t) { bursts_total_++; };
-    mem_->on_b = [this](const axi_mem::Burst& burst, uint32_t resp, uint64_t cycle) {
+    mem_->on_aw = [this](const axi_mem::Burst& burst, uint64_t) {
+      bursts_total_++;
+      if (on_burst) on_burst(burst, now_);
+    };
+    mem_->on_b = [this](const axi_mem::Burst& burst, uint32_t resp, uint64_t) {
       responses_total_++;
-      last_response_cycle_ = cycle;
+      last_response_cycle_ = now_;
       if (resp != axi_mem::RESP_OKAY) error_responses_++;
-      if (on_response) on_response(burst, resp, cycle);
+      if (on_response) on_response(burst, resp, now_);
     };
   }
 
@@ -226,6 +251,9 @@ class MaskPort {
   std::set<uint64_t> blocked_;
   bool idle_only_ = false;
   uint64_t release_cycles_ = 0;
+  uint64_t now_ = 0;
+  uint64_t reset_bready_errors_ = 0;
+  uint64_t bready_errors_ = 0;
   uint64_t aw_seen_ = 0;
   uint64_t violations_ = 0;
   uint64_t violation_reports_ = 0;

@@ -1,6 +1,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SCENES := $(TOP_BUILD)/scenes
 TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
+  dv/top/model/egb_mask_model.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
   dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
@@ -52,6 +53,10 @@ $(eval $(call TOP_SCENE,light_down_64x32,lighting,--width 64 --height 32 --frame
 $(eval $(call TOP_SCENE,dark_walker_128x32,dark_walker,--width 128 --height 32 --frames 14 --seed 7))
 $(eval $(call TOP_SCENE,strip_3840x32,walkers,--width 3840 --height 32 --frames 2 --seed 8))
 $(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 300 --noise 6 --seed 9))
+$(eval $(call TOP_SCENE,blobs_64x32,blobs,--width 64 --height 32 --frames 16 --seed 21 --empty-every 5))
+$(eval $(call TOP_SCENE,blobs_130x33,blobs,--width 130 --height 33 --frames 12 --seed 22 --empty-every 4))
+$(eval $(call TOP_SCENE,blobs_64x96,blobs,--width 64 --height 96 --frames 12 --seed 23))
+$(eval $(call TOP_SCENE,blobs_3840x32,blobs,--width 3840 --height 32 --frames 4 --learn 1 --seed 24))
 $(eval $(call TOP_SCENE,chroma_step_64x32,chroma_step,--width 64 --height 32 --frames 220 \
   --noise 1 --chroma-noise 1 --cb 512 --cr 490 --step 20:532 --seed 10))
 
@@ -82,3 +87,26 @@ top-coverage: $(TOP_BUILD)/cov/Vegb_top $(TOP_SCENE_FILES)
 	  $(TOP_BUILD)/cov/logs/*.dat
 
 TEST_TARGETS += test-top
+
+# the morphology against SciPy: the C++ model on random masks, and the masks
+# that the block wrote in the mask cases
+MASK_CASES := $(sort $(wildcard dv/tests/cases/top_mask_*.case))
+
+$(TOP_BUILD)/mask_model_dump: dv/top/mask_model_dump.cpp dv/top/model/egb_mask_model.cpp \
+    $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)
+	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/mask_model_dump.cpp dv/top/model/egb_mask_model.cpp
+
+.PHONY: test-mask-model test-mask-scipy
+test-mask-model: $(TOP_BUILD)/mask_model_dump
+	$(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_model.dump
+	python3 dv/top/mask_scipy.py $(TOP_BUILD)/mask_model.dump
+
+test-mask-scipy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	@test -n "$(MASK_CASES)" || { echo "no mask case"; exit 1; }
+	rm -f $(TOP_BUILD)/mask_logs/*.mask
+	$(TOP_RUN) --mask-dump --harness $(TOP_BUILD)/sim/Vegb_top \
+	  --logs $(TOP_BUILD)/mask_logs $(MASK_CASES)
+	python3 dv/top/mask_scipy.py $(TOP_BUILD)/mask_logs/*.mask
+
+TEST_TARGETS += test-mask-model

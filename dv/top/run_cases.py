@@ -32,6 +32,8 @@ def main():
     args.add_argument("--timeout", type=int, default=600)
     args.add_argument("--coverage", action="store_true",
                       help="write coverage data beside each log")
+    args.add_argument("--mask-dump", action="store_true",
+                      help="write the raw and written masks beside each log")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     known = known_failing(opts.known) if opts.known else {}
@@ -43,6 +45,8 @@ def main():
         command = [opts.harness, "--case", case, "--scenes", opts.scenes]
         if opts.coverage:
             command += ["--coverage", os.path.join(opts.logs, name + ".dat")]
+        if opts.mask_dump:
+            command += ["--mask-dump", os.path.join(opts.logs, name + ".mask")]
         try:
             with open(log, "w") as out:
                 result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,

@@ -17,6 +17,7 @@
 #include "egb_model.h"
 #include "egb_reg_model.h"
 #include "egb_top_model.h"
+#include "mask_check.h"
 #include "mask_port.h"
 #include "scene_file.h"
 #include "stream_sink.h"
@@ -167,6 +168,7 @@ class Bench {
 
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
+    hook_mask_pairs();
 
     // start from a falling rst_n so that the asynchronous reset is seen
     top_->clk = 0;
@@ -261,6 +263,7 @@ class Bench {
     sink_->after_edge();
     if (!in_reset_) service_irq();
     model_.advance();
+    if (mask_check_) mask_check_->poll();
     compare_output();
     if (cycle_ >= max_cycles_ && !timed_out_) {
       timed_out_ = true;
@@ -292,8 +295,7 @@ class Bench {
           top_->m_axis_video_tvalid || top_->m_axi_model_arvalid ||
           top_->m_axi_model_awvalid || top_->m_axi_model_wvalid ||
           top_->m_axi_model_rready || top_->m_axi_model_bready ||
-          top_->m_axi_mask_awvalid || top_->m_axi_mask_wvalid ||
-          !top_->m_axi_mask_bready) {
+          top_->m_axi_mask_awvalid || top_->m_axi_mask_wvalid) {
         if (reset_errors_++ == 0) {
           char text[160];
           std::snprintf(text, sizeof text,
@@ -381,10 +383,56 @@ class Bench {
   void hook_mask_port() {
     mask_port_.reset(new MaskPort<Vegb_top>(test_, seed_));
     mask_port_->fail = [this](const std::string& text) { fail(text); };
-    mask_port_->on_response = [this](const axi_mem::Burst&, uint32_t resp, uint64_t) {
+    mask_port_->on_response = [this](const axi_mem::Burst& burst, uint32_t resp,
+                                     uint64_t cycle) {
       if (resp != axi_mem::RESP_OKAY) model_.events[kEvMaskError]++;
+      if (mask_check_) mask_check_->response(burst, resp, cycle);
+    };
+    if (test_.get("mask") != "check") return;
+    mask_port_->bready_low_in_reset = true;
+    mask_check_.reset(new MaskCheck(mask_port_->memory()));
+    mask_check_->fail = [this](const std::string& text) { fail(text); };
+    mask_check_->max_done_gap = static_cast<uint64_t>(test_.number("done_gap_max", 0));
+    mask_check_->request_zone_reads = [this] {
+      apb_->post(false, kRegZoneFrame, 0, 0xF, kTagZone);
+      for (int zone = 0; zone < kZones; zone++) {
+        apb_->post(false, kRegZoneCount + 4 * zone, 0, 0xF, kTagZone);
+      }
+      apb_->post(false, kRegZoneFrame, 0, 0xF, kTagZone);
+    };
+    mask_port_->on_burst = [this](const axi_mem::Burst& burst, uint64_t cycle) {
+      mask_check_->burst(burst, cycle);
+    };
+    mask_port_->on_beat = [this](const axi_mem::Burst& burst, uint32_t, uint64_t,
+                                 const uint32_t* data, uint64_t strb, uint64_t) {
+      mask_check_->beat(burst, data, strb);
+    };
+    model_.on_frame_start = [this](uint64_t frame, const FrameConfig& cfg) {
+      mask_check_->frame_start(frame, cfg);
+    };
+    model_.on_engine_end = [this](uint64_t frame, bool cut, uint64_t pixels) {
+      mask_check_->engine_end(frame, cut, pixels);
     };
   }
+
+  // installed last, behind the other pair hooks
+  void hook_mask_pairs() {
+    if (!mask_check_) return;
+    auto before = model_.on_pair;
+    model_.on_pair = [this, before](uint64_t frame, const Config& cfg, const PixelIn* pixels,
+                                    int count, uint64_t pair, const PairOut& out,
+                                    uint32_t gain) {
+      if (before) before(frame, cfg, pixels, count, pair, out, gain);
+      mask_check_->pair(frame, pixels, count, out);
+    };
+  }
+
+ public:
+  void set_mask_dump(const std::string& path) {
+    if (mask_check_) mask_check_->dump_path = path;
+  }
+
+ private:
 
   // accuracy against the double-precision model, over the last frames
   struct Accuracy {
@@ -435,7 +483,7 @@ class Bench {
 
   // register access
 
-  enum Tag : uint32_t { kTagTest = 0, kTagStatus = 1, kTagClear = 2, kTagGain = 3 };
+  enum Tag : uint32_t { kTagTest = 0, kTagStatus = 1, kTagClear = 2, kTagGain = 3, kTagZone = 4 };
 
   void apb_done(const ApbDriver::Transfer& transfer) {
     if (transfer.write && transfer.tag == kTagTest) {
@@ -461,6 +509,9 @@ class Bench {
       case kTagGain:
         gain_reads_.push_back({gain_frame_.front(), transfer.rdata});
         gain_frame_.pop_front();
+        break;
+      case kTagZone:
+        if (mask_check_) mask_check_->zone_word(transfer.rdata);
         break;
       default:
         results_[transfer.id] = transfer;
@@ -549,6 +600,7 @@ class Bench {
     if (status & 2) {
       dones_seen_++;
       gain_due_.push_back({cycle_ + 300, epoch_first_ + dones_seen_ - 1});
+      if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
     }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
@@ -829,6 +881,7 @@ class Bench {
     gain_due_.clear();
     for (uint32_t index = 0; index < cycles; index++) tick();
     model_.reset();
+    if (mask_check_) mask_check_->reset();
     regs_.reset();
     epoch_first_ = model_.first_frame_of_epoch();
     ended_at_epoch_ = model_.frames_ended();
@@ -844,6 +897,8 @@ class Bench {
   // configuration
 
   void write_config(bool first);
+  void write_mask_config();
+  void randomize_mask_config(const std::set<std::string>& fields);
   void randomize_config();
   VideoFrame next_frame(uint32_t index);
   void parse_fault(const std::string& text);
@@ -890,6 +945,7 @@ class Bench {
   std::unique_ptr<Vegb_top> top_;
   std::unique_ptr<axi_mem::AxiMem> mem_;
   std::unique_ptr<MaskPort<Vegb_top>> mask_port_;
+  std::unique_ptr<MaskCheck> mask_check_;
   std::unique_ptr<ApbDriver> apb_;
   std::unique_ptr<VideoSource> video_;
   std::unique_ptr<StreamSink> sink_;
@@ -1030,9 +1086,63 @@ void Bench::write_config(bool first) {
     write(reg_zone_y(zone), y0 | (y1 << 16));
     write(reg_zone_ctrl(zone), ctrl);
   }
+  write_mask_config();
   for (const std::string& text : test_.all("reg")) {
     auto words = CaseFile::words(text);
     if (words.size() == 2) write(std::stoul(words[0], nullptr, 0), std::stoul(words[1], nullptr, 0));
+  }
+}
+
+// mask chain settings; a checked case gets separate banks by default
+void Bench::write_mask_config() {
+  bool checked = test_.get("mask") == "check";
+  if (test_.has("morph")) {
+    uint32_t mode = regs_.read(kRegMode) & ~0x4u;
+    write(kRegMode, mode | (test_.get("morph") == "5x5" ? 0x4u : 0u));
+  }
+  auto write_address = [this](uint32_t low, uint64_t value) {
+    write(low, static_cast<uint32_t>(value));
+    write(low + 4, static_cast<uint32_t>(value >> 32) & 0xFF);
+  };
+  std::vector<std::string> masks = CaseFile::words(test_.get("mask_base"));
+  std::vector<std::string> tiles = CaseFile::words(test_.get("tile_base"));
+  if (masks.size() == 2 || checked) {
+    write_address(kRegMaskBase0Lo, masks.size() == 2 ? std::stoull(masks[0], nullptr, 0) : 0x10000000);
+    write_address(kRegMaskBase1Lo, masks.size() == 2 ? std::stoull(masks[1], nullptr, 0) : 0x20000000);
+  }
+  if (tiles.size() == 2 || checked) {
+    write_address(kRegTileBase0Lo, tiles.size() == 2 ? std::stoull(tiles[0], nullptr, 0) : 0x30000000);
+    write_address(kRegTileBase1Lo, tiles.size() == 2 ? std::stoull(tiles[1], nullptr, 0) : 0x38000000);
+  }
+  if (test_.has("mask_stride")) write(kRegMaskStride, static_cast<uint32_t>(test_.number("mask_stride")));
+}
+
+// new banks, stride and structuring element; the stride covers the next width
+void Bench::randomize_mask_config(const std::set<std::string>& fields) {
+  auto draw = [this](uint32_t low, uint32_t high) {
+    return std::uniform_int_distribution<uint32_t>(low, high)(rng_);
+  };
+  if (fields.count("morph") && draw(0, 1)) write(kRegMode, regs_.read(kRegMode) ^ 0x4u);
+  if (!fields.count("mask")) return;
+  uint32_t width = regs_.read(kRegFrameSize) & 0xFFF;
+  uint32_t words = (width + 63) / 64;
+  auto address = [this, &draw](uint32_t low, uint64_t region) {
+    // a base just below a page, or for odd mask lines below the top of the
+    // address space, splits bursts
+    uint64_t value = region + 16ull * draw(0, 0x3FFF);
+    if (draw(0, 3) == 0) value = region + 0x1000 - 16ull * draw(1, 8);
+    if (low == kRegMaskBase1Lo && draw(0, 7) == 0) value = (uint64_t(1) << 40) - 16ull * draw(1, 64);
+    write(low, static_cast<uint32_t>(value));
+    write(low + 4, static_cast<uint32_t>(value >> 32) & 0xFF);
+  };
+  if (draw(0, 1)) {
+    address(kRegMaskBase0Lo, 0x10000000ull + 0x100000ull * draw(0, 15));
+    address(kRegMaskBase1Lo, 0x20000000ull + 0x100000ull * draw(0, 15));
+    write(kRegMaskStride, 16 * draw(words, words + 300));
+  }
+  if (draw(0, 1)) {
+    address(kRegTileBase0Lo, 0x30000000ull + 0x100000ull * draw(0, 15));
+    address(kRegTileBase1Lo, 0x38000000ull + 0x100000ull * draw(0, 15));
   }
 }
 
@@ -1090,6 +1200,7 @@ void Bench::randomize_config() {
     if (draw(0, 6) == 0) ctrl ^= 0x2;
     write(kRegCtrl, ctrl);
   }
+  randomize_mask_config(fields);
 }
 
 VideoFrame Bench::next_frame(uint32_t index) {
@@ -1220,6 +1331,7 @@ void Bench::final_checks() {
   if (mem_->counters().violations) fail("model port protocol violations");
   mask_port_->final_checks();
   mask_port_->report();
+  if (mask_check_) mask_check_->final_checks();
   if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
 
   // stream rate per line, and the spacing of line ends within a frame
@@ -1391,12 +1503,14 @@ int main(int argc, char** argv) {
   std::string scenes = "build/top/scenes";
   uint32_t seed = 1;
   std::string coverage;
+  std::string mask_dump;
   for (int index = 1; index < argc; index++) {
     std::string arg = argv[index];
     if (arg == "--case" && index + 1 < argc) case_path = argv[++index];
     else if (arg == "--scenes" && index + 1 < argc) scenes = argv[++index];
     else if (arg == "--seed" && index + 1 < argc) seed = static_cast<uint32_t>(std::stoul(argv[++index]));
     else if (arg == "--coverage" && index + 1 < argc) coverage = argv[++index];
+    else if (arg == "--mask-dump" && index + 1 < argc) mask_dump = argv[++index];
   }
   egb::CaseFile test;
   if (case_path.empty() || !test.load(case_path)) {
@@ -1409,6 +1523,7 @@ int main(int argc, char** argv) {
   {
     egb::Bench bench(test, scenes, seed, argc, argv);
     bench.coverage_path_ = coverage;
+    bench.set_mask_dump(mask_dump);
     status = bench.failures_ ? 1 : bench.run();
     std::printf("%s: %s\n", case_path.c_str(), status ? "FAIL" : "PASS");
   }

@@ -85,6 +85,11 @@ struct FrameConfig {
   uint64_t model_base = 0;
   Zone zone[kZones];
   uint32_t zone_reset = 0;
+  // mask chain, banks by frame parity
+  bool morph_5x5 = false;
+  uint64_t mask_base[2] = {};
+  uint64_t tile_base[2] = {};
+  uint32_t mask_stride = 0;
 };
 
 // shadowed registers as software sees them, and the commit
@@ -257,6 +262,15 @@ class RegModel {
     cfg.model_base = (static_cast<uint64_t>(regs.at(kRegModelBaseHi) & 0xFF)
                       << 32) |
                      (regs.at(kRegModelBaseLo) & 0xFFFFFFC0u);
+    cfg.morph_5x5 = (mode >> 2) & 1;
+    auto address = [&regs](uint32_t low, uint32_t high) {
+      return (static_cast<uint64_t>(regs.at(high) & 0xFF) << 32) | (regs.at(low) & 0xFFFFFFF0u);
+    };
+    cfg.mask_base[0] = address(kRegMaskBase0Lo, kRegMaskBase0Hi);
+    cfg.mask_base[1] = address(kRegMaskBase1Lo, kRegMaskBase1Hi);
+    cfg.tile_base[0] = address(kRegTileBase0Lo, kRegTileBase0Hi);
+    cfg.tile_base[1] = address(kRegTileBase1Lo, kRegTileBase1Hi);
+    cfg.mask_stride = regs.at(kRegMaskStride) & 0xFFF0;
     for (int zone = 0; zone < kZones; zone++) {
       uint32_t x = regs.at(reg_zone_x(zone));
       uint32_t y = regs.at(reg_zone_y(zone));

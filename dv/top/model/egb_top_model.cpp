@@ -223,6 +223,7 @@ void TopModel::start_frame(const FrameConfig& cfg, bool held) {
   frame.line_acks.assign(cfg.engine.height, 0);
   frame.line_error.assign(cfg.engine.height, 0);
   frames_.push_back(frame);
+  if (on_frame_start) on_frame_start(frame.number, frame.cfg);
   open_ = true;
   extra_seen_ = false;
 }
@@ -374,6 +375,7 @@ void TopModel::engine_end(Frame& frame) {
     tracker_.feed(cut_sample(marker));
   }
   frame.engine_done = true;
+  if (on_engine_end) on_engine_end(frame.number, frame.cut, frame.pixels.size());
   gain_after[frame.number] = tracker_.gain();
   model_frames_done_++;
 }

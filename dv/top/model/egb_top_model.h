@@ -45,6 +45,11 @@ class TopModel {
                      uint32_t gain)>
       on_pair;
 
+  // mask chain hooks: a frame taken by the controller, and the engine's end
+  // of a model frame with the number of pixels it produced
+  std::function<void(uint64_t frame, const FrameConfig& cfg)> on_frame_start;
+  std::function<void(uint64_t frame, bool cut, uint64_t pixels)> on_engine_end;
+
   TopModel();
 
   // rst_n; frames in flight are dropped and the memory image is kept
