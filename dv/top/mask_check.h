@@ -404,7 +404,7 @@ class MaskCheck {
           matched = true;
           expected = trial;
           std::printf("  mask frame %" PRIu64 " cut: %" PRIu64 " of %" PRIu64
-                      " input pixels, %" PRIu64 " sendable, %" PRIu64 " written\n",
+                      " input pixels, %" PRIu64 " sendable, the writes fit the first %" PRIu64 "\n",
                       frame.number, frame.produced, total, reach, candidate);
           break;
         }

@@ -97,10 +97,16 @@ $(TOP_BUILD)/mask_model_dump: dv/top/mask_model_dump.cpp dv/top/model/egb_mask_m
 	mkdir -p $(TOP_BUILD)
 	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/mask_model_dump.cpp dv/top/model/egb_mask_model.cpp
 
+$(TOP_BUILD)/mask_check_test: dv/top/mask_check_test.cpp dv/top/model/egb_mask_model.cpp \
+    $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)
+	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/mask_check_test.cpp dv/top/model/egb_mask_model.cpp
+
 .PHONY: test-mask-model test-mask-scipy
-test-mask-model: $(TOP_BUILD)/mask_model_dump
+test-mask-model: $(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_check_test
 	$(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_model.dump
 	python3 dv/top/mask_scipy.py $(TOP_BUILD)/mask_model.dump
+	$(TOP_BUILD)/mask_check_test
 
 test-mask-scipy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 	@test -n "$(MASK_CASES)" || { echo "no mask case"; exit 1; }
