@@ -113,7 +113,9 @@ class MaskPort {
     bool w = top.m_axi_mask_wvalid;
     now_ = cycle;
     if (in_reset) {
-      if (bready_low_in_reset && top.m_axi_mask_bready && reset_bready_errors_++ == 0) {
+      // the first cycle still shows the random start state
+      if (bready_low_in_reset && cycle > 0 && top.m_axi_mask_bready &&
+          reset_bready_errors_++ == 0) {
         fail("m_axi_mask_bready high in reset");
       }
       return;
