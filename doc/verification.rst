@@ -44,10 +44,22 @@ Models
    * - morphology reference (``dv/morph/morph_ref.py``)
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
+   * - mask model (``dv/top/model/egb_mask_model.cpp``)
+     - the opening and closing of the engine's mask with a square of 3 or 5
+       (erosion and dilation with the area outside the frame at 0), the mask
+       words, tile rows and bursts of a complete frame or of any prefix of a
+       cut frame, and the zone counts, written from `Mask morphology` and
+       `Mask and statistics traffic`
+   * - SciPy morphology (``dv/top/mask_scipy.py``)
+     - ``scipy.ndimage.binary_opening`` then ``binary_closing`` with
+       ``np.ones((k, k))`` and ``border_value=0`` on the raw mask of each
+       complete frame, compared with the mask the block wrote, independent of
+       the mask model's own morphology
    * - AXI4 memory (``dv/common/axi_mem.h``)
      - per-burst latency, random ready and valid deassertion on every
        channel, SLVERR and DECERR injection, protocol checks on the manager
-       side
+       side, used with 64-byte beats on the model port and 16-byte beats on
+       the mask port (``dv/top/mask_port.h``)
 
 Testbenches
 -----------
@@ -110,12 +122,39 @@ Testbenches
      - whole block
      - mean bias and mask disagreement after 300 frames against the double
        model
+   * - ``test-mask-model``
+     - mask model
+     - the model's morphology against SciPy on 56 random masks from 5% to 60%
+       foreground, sizes 64x32, 130x32, 130x33, 66x40, 3840x32 and two below
+       the block's minimum, both squares
+   * - ``test-mask-scipy``
+     - whole block
+     - the ``top_mask_*`` cases with the raw and written masks dumped, then
+       the SciPy comparison of every complete frame
 
 Top-level cases
 ---------------
 
 Each case file names its scene, configuration, injected faults and the
-checks that apply. The runner reads ``dv/top/KNOWN_FAILING``, where a case
+checks that apply.
+
+The mask port of every case is served by a 16-byte write-only memory with a
+latency of 8 to 40 clocks per burst and 30% ready deassertion on AW and W and
+valid deassertion on B. Every case checks the port's protocol: the bus
+attributes, 16-byte alignment, no burst across 4 KB, ``wlast`` on the last
+beat, non-empty strobes, and no valid in reset or in the two cycles after its
+release. A case with ``mask: check`` also compares every mask and tile burst
+of every model frame with the mask model (address, length, data, order, all
+strobes set), the memory words that the frame wrote last, the zone bank
+(ZONE_FRAME, the 16 counts, ZONE_FRAME again) after every FRAME_DONE, and
+requires every mask response of a frame before its FRAME_DONE. A burst
+belongs to the oldest open model frame whose mask image or tile table holds
+its first word and has not yet been written there. A cut frame passes when
+its writes equal those of some prefix of the frame that ends within the
+pixels the morphology could send, that is those whose every input within
+``2k-2`` rows and columns arrived. A frame still in flight at a reset is not
+compared. Error responses are injected by burst number, and each adds one to
+the expected MASK_ERROR_COUNT. The runner reads ``dv/top/KNOWN_FAILING``, where a case
 that is expected to fail is listed with its reason. Such a case still runs and
 its result is printed.
 
@@ -166,6 +205,34 @@ its result is printed.
      - gain exactly one on a static scene, +30% and -30% steps followed in
        one frame, no gain from a dark walker over a tenth of the frame, a
        frozen zone under a step
+   * - ``top_mask_blobs_64x32``, ``top_mask_blobs_64x32_5x5``
+     - random blobs and speckle at 5% to 60% foreground with empty frames,
+       3x3 and 5x5, zones that overlap, touch the frame edges, hold one pixel,
+       hold nothing or are disabled
+   * - ``top_mask_blobs_130x33``, ``top_mask_blobs_130x32_5x5``
+     - widths and heights that are not multiples of 64, an odd height, a
+       change of square at a start of frame, bases and a stride that split
+       bursts at 4 KB
+   * - ``top_mask_walkers_128x32``, ``top_mask_shadows_64x32``
+     - walkers and moving shadows under both squares with zones
+   * - ``top_mask_strip_3840x32``
+     - a 3840x32 strip, 60 tiles per row
+   * - ``top_mask_random_config``
+     - size, zones, banks, stride, square and model base redrawn every frame
+       with bypass frames and model resets, bases near a page end and odd
+       lines near the top of the 40-bit space
+   * - ``top_mask_cuts``, ``top_mask_cut_tile_row``, ``top_mask_cut_runs``
+     - cuts at the start, middle and end of a line, in the first line, where
+       the chain stops at the tile row boundary of line 64, and runs of short
+       cut frames while the chain drains the frame before them
+   * - ``top_mask_stall``, ``top_mask_errors``, ``top_mask_done_timing``
+     - AW and W held off for 3,000 clocks and more, a response held for
+       2,500, SLVERR and DECERR on mask and tile bursts, FRAME_DONE against
+       late last responses
+   * - ``top_mask_bypass``, ``top_mask_reset_mid``
+     - bypass frames between model frames of one parity, reset with mask
+       writes in flight and an access on every port in the first cycle after
+       it
 
 Cover points
 ------------
@@ -193,14 +260,16 @@ The following cases belong to units or scenes that are not yet part of the
 release. They are kept here so that they are written with those units.
 
 * A thin bright strap over a converged background under 5x5 morphology must
-  stay visible in the denoised output.
+  stay visible in the denoised output (needs the denoise blender).
 * A left object, a mono to color switch and a lighting step on a colored
   scene must all return to background.
 * Output noise on converged background at alpha 1/32 within 1.5 dB of the
   EMA floor.
-* Morphology and shadow classes at the top level against the block model.
-* Zone and tile counts against the model, and the zone bank swap against an
-  APB read.
+* Shadow classes at the top level against the block model, once the
+  classifier is connected there.
+* The zone bank swap in the cycle of an APB read. The harness reads the bank
+  after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
+  them, but no case aims a read at the swap cycle.
 
 Line and branch coverage is measured with Verilator on the top-level harness
 (``top-coverage``). It is not yet a CI target. Formal proofs at small sizes are

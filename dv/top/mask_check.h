@@ -206,10 +206,10 @@ class MaskCheck {
     std::printf("  mask check: %" PRIu64 " complete and %" PRIu64 " cut frames compared, %" PRIu64
                 " bursts, %" PRIu64 " bytes; %" PRIu64 " frames dropped by reset\n",
                 compared_complete_, compared_cut_, bursts_checked_, bytes_checked_, dropped_);
-    std::printf("  mask check: %zu zone bank reads compared (%" PRIu64 " repeated on a swap),"
-                " largest gap from the last mask response to FRAME_DONE seen %" PRIu64
-                " cycles\n",
-                zone_reads_.size(), retried_, done_gap_);
+    std::printf("  mask check: %zu zone bank reads compared (%" PRIu64 " repeated on a swap,"
+                " %" PRIu64 " foreground pixels in all), largest gap from the last mask"
+                " response to FRAME_DONE seen %" PRIu64 " cycles\n",
+                zone_reads_.size(), retried_, zone_total_, done_gap_);
     if (dump_) std::fclose(dump_);
   }
 
@@ -396,7 +396,12 @@ class MaskCheck {
       uint64_t reach = sendable_pixels(width, height, frame.k, frame.produced);
       bool matched = false;
       std::vector<std::string> best;
-      for (uint64_t candidate : cut_candidates(frame)) {
+      // the longest prefix that fits is reported, since trailing background
+      // makes several fit
+      std::vector<uint64_t> candidates = cut_candidates(frame);
+      for (auto candidate_at = candidates.rbegin(); candidate_at != candidates.rend();
+           ++candidate_at) {
+        uint64_t candidate = *candidate_at;
         if (candidate > reach) continue;
         std::vector<MaskBurst> trial = mask_writes(frame.geometry, classes, candidate);
         std::vector<std::string> trial_errors = compare(frame, trial);
@@ -530,6 +535,7 @@ class MaskCheck {
       want = found->second.zones;
     }
     read.checked = true;
+    for (uint32_t count : read.counts) zone_total_ += count;
     char text[160];
     if (index < least) {
       std::snprintf(text, sizeof text,
@@ -604,6 +610,7 @@ class MaskCheck {
   uint64_t bursts_checked_ = 0;
   uint64_t bytes_checked_ = 0;
   uint64_t done_gap_ = 0;
+  uint64_t zone_total_ = 0;
 };
 
 }  // namespace egb
