@@ -42,7 +42,7 @@ class MaskCheck {
     frame.geometry = mask_geometry(cfg);
     frame.k = cfg.morph_5x5 ? 5 : 3;
     size_t pixels = static_cast<size_t>(cfg.engine.width) * cfg.engine.height;
-    if (!frame.bypass) frame.raw.assign(pixels, 0);
+    if (!frame.bypass) frame.pixels.assign(pixels, ShadowInput());
     frames_[number] = std::move(frame);
   }
 
@@ -52,8 +52,15 @@ class MaskCheck {
     Frame& frame = found->second;
     for (int index = 0; index < count; index++) {
       size_t at = static_cast<size_t>(pixels[index].line) * frame.geometry.width + pixels[index].x;
-      if (at >= frame.raw.size()) continue;
-      frame.raw[at] = out.res[index].fg && !pixels[index].pad ? 1 : 0;
+      if (at >= frame.pixels.size()) continue;
+      const Result& result = out.res[index];
+      ShadowInput& pixel = frame.pixels[at];
+      pixel.pad = pixels[index].pad;
+      pixel.fg = result.fg && !pixel.pad;
+      pixel.luma = result.luma;
+      pixel.chroma = result.chroma;
+      pixel.mu_rank0 = result.mu_rank0;
+      pixel.cmu = pixels[index].x % 2 ? result.cmu_cr : result.cmu_cb;
     }
   }
 
@@ -221,7 +228,7 @@ class MaskCheck {
     bool bypass = false;
     MaskFrameGeometry geometry;
     uint32_t k = 3;
-    std::vector<uint8_t> raw;
+    std::vector<ShadowInput> pixels;
     bool ended = false;
     bool cut = false;
     uint64_t produced = 0;
@@ -384,7 +391,8 @@ class MaskCheck {
     frame.evaluated = true;
     uint32_t width = frame.geometry.width;
     uint32_t height = frame.geometry.height;
-    std::vector<uint8_t> classes = clean_mask(frame.raw, width, height, frame.k);
+    std::vector<uint8_t> input = morph_input(frame.cfg, frame.pixels);
+    std::vector<uint8_t> classes = mask_classes(input, width, height, frame.k);
     uint64_t total = static_cast<uint64_t>(width) * height;
     std::vector<MaskBurst> expected;
     std::vector<std::string> errors;
@@ -463,7 +471,7 @@ class MaskCheck {
     if (frame.cut) return;
     frame.zones = zone_counts(frame.cfg, classes);
     frame.zones_ready = true;
-    dump(frame);
+    dump(frame, input);
   }
 
   bool max_done_gap_checked() const { return max_done_gap != 0; }
@@ -554,8 +562,8 @@ class MaskCheck {
     }
   }
 
-  // raw and written mask of a complete frame, for the SciPy comparison
-  void dump(const Frame& frame) {
+  // morphology input and written mask of a complete frame, for SciPy
+  void dump(const Frame& frame, const std::vector<uint8_t>& input) {
     if (dump_path.empty()) return;
     if (!dump_) dump_ = std::fopen(dump_path.c_str(), "wb");
     if (!dump_) {
@@ -565,7 +573,7 @@ class MaskCheck {
     }
     uint32_t width = frame.geometry.width;
     uint32_t height = frame.geometry.height;
-    std::vector<uint8_t> written(frame.raw.size(), 0xFF);
+    std::vector<uint8_t> written(input.size(), 0xFF);
     for (size_t position : frame.bursts) {
       const Seen& seen = bursts_[position];
       for (uint32_t beat = 0; beat < seen.beats && 16 * beat < seen.data.size(); beat++) {
@@ -583,7 +591,7 @@ class MaskCheck {
     uint32_t header[5] = {0x4D424745u, static_cast<uint32_t>(frame.number), width, height,
                           frame.k};
     std::fwrite(header, 4, 5, dump_);
-    std::fwrite(frame.raw.data(), 1, frame.raw.size(), dump_);
+    std::fwrite(input.data(), 1, input.size(), dump_);
     std::fwrite(written.data(), 1, written.size(), dump_);
   }
 

@@ -6,7 +6,7 @@
 
 #include "egb_mask_model.h"
 
-// random raw masks with the C++ model's cleaned masks, in the dump format of
+// random morphology inputs with the C++ model's classes, in the dump format of
 // the top-level harness, so that SciPy can check the model itself
 int main(int argc, char** argv) {
   if (argc != 2) {
@@ -48,7 +48,14 @@ int main(int argc, char** argv) {
             }
           }
         }
-        std::vector<uint8_t> cleaned = egb::clean_mask(raw, size.width, size.height, k);
+        // shadow speckle and a shadow band over part of the foreground
+        std::bernoulli_distribution shade(0.1);
+        uint32_t band = x_draw(rng);
+        for (size_t at = 0; at < raw.size(); at++) {
+          uint32_t x = static_cast<uint32_t>(at % size.width);
+          if (shade(rng) || (x >= band && x < band + size.width / 8)) raw[at] = 2;
+        }
+        std::vector<uint8_t> cleaned = egb::mask_classes(raw, size.width, size.height, k);
         uint32_t header[5] = {0x4D424745u, number++, size.width, size.height, k};
         std::fwrite(header, 4, 5, out);
         std::fwrite(raw.data(), 1, raw.size(), out);

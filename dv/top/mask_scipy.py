@@ -2,9 +2,12 @@
 """Compares written masks with SciPy's opening and closing of the raw masks.
 
 Each input file holds records of one complete frame: five little-endian
-32-bit words ("EGBM", frame number, width, height, k), then the raw mask
-(one byte per pixel, raster order) and the mask as written (class codes, 255
-where no word was written).
+32-bit words ("EGBM", frame number, width, height, k), then the morphology's
+input (one byte per pixel in raster order: 0 background, 1 foreground and not
+shadow, 2 shadow) and the mask as written (class codes, 255 where no word was
+written). The expected class is foreground where the opening and closing of
+the input's foreground is set, shadow where it is clear and the input was
+shadow, and background elsewhere.
 """
 
 import argparse
@@ -35,10 +38,11 @@ def frames(path):
         yield int(number), int(k), raw, written
 
 
-def cleaned(raw, k):
+def classes(raw, k):
     square = np.ones((k, k), dtype=bool)
-    opened = ndimage.binary_opening(raw != 0, structure=square, border_value=0)
-    return ndimage.binary_closing(opened, structure=square, border_value=0)
+    opened = ndimage.binary_opening(raw == 1, structure=square, border_value=0)
+    closed = ndimage.binary_closing(opened, structure=square, border_value=0)
+    return np.where(closed, 1, np.where(raw == 2, 2, 0)).astype(np.uint8)
 
 
 def main():
@@ -64,7 +68,7 @@ def main():
                 print(f"  {path}: frame {number}: k is {k}")
                 bad += 1
                 continue
-            expected = cleaned(raw, k).astype(np.uint8)
+            expected = classes(raw, k)
             missing = np.count_nonzero(written == 255)
             wrong = np.argwhere((written != expected) & (written != 255))
             if missing or len(wrong):

@@ -1096,9 +1096,16 @@ void Bench::write_config(bool first) {
 // mask chain settings; a checked case gets separate banks by default
 void Bench::write_mask_config() {
   bool checked = test_.get("mask") == "check";
-  if (test_.has("morph")) {
-    uint32_t mode = regs_.read(kRegMode) & ~0x4u;
-    write(kRegMode, mode | (test_.get("morph") == "5x5" ? 0x4u : 0u));
+  if (test_.has("morph") || test_.has("shadow_en")) {
+    uint32_t mode = regs_.read(kRegMode);
+    if (test_.has("morph")) mode = (mode & ~0x4u) | (test_.get("morph") == "5x5" ? 0x4u : 0u);
+    if (test_.has("shadow_en")) mode = (mode & ~0x2u) | (test_.number("shadow_en") ? 0x2u : 0u);
+    write(kRegMode, mode);
+  }
+  std::vector<std::string> shadow = CaseFile::words(test_.get("shadow"));
+  if (shadow.size() == 3) {
+    write(kRegShadow, std::stoul(shadow[0], nullptr, 0) | (std::stoul(shadow[1], nullptr, 0) << 8) |
+                          (std::stoul(shadow[2], nullptr, 0) << 16));
   }
   auto write_address = [this](uint32_t low, uint64_t value) {
     write(low, static_cast<uint32_t>(value));

@@ -68,8 +68,72 @@ std::vector<uint8_t> clean_mask(const std::vector<uint8_t>& raw, uint32_t width,
   return erode(dilate(opened, width, height, k), width, height, k);
 }
 
+std::vector<uint8_t> shadow_mask(const FrameConfig& cfg, const std::vector<ShadowInput>& pixels) {
+  uint32_t width = cfg.engine.width;
+  uint32_t height = cfg.engine.height;
+  std::vector<uint8_t> shadow(pixels.size(), 0);
+  if (!cfg.shadow_en) return shadow;
+  std::vector<uint8_t> channel(pixels.size(), 1);
+  for (size_t at = 0; at < pixels.size(); at++) {
+    const ShadowInput& pixel = pixels[at];
+    if (!cfg.engine.color || pixel.pad) continue;
+    int64_t error = static_cast<int64_t>(pixel.chroma << 2) - static_cast<int64_t>(pixel.cmu);
+    if (error < 0) error = -error;
+    channel[at] = error <= static_cast<int64_t>(cfg.shadow_chroma << 2) ? 1 : 0;
+  }
+  for (uint32_t y = 0; y < height; y++) {
+    for (uint32_t x = 0; x < width; x++) {
+      size_t at = static_cast<size_t>(y) * width + x;
+      if (!pixels[at].fg) continue;
+      uint64_t sum_luma = 0;
+      uint64_t sum_mean = 0;
+      for (int dy = -1; dy <= 1; dy++) {
+        for (int dx = -1; dx <= 1; dx++) {
+          int64_t yy = static_cast<int64_t>(y) + dy;
+          int64_t xx = static_cast<int64_t>(x) + dx;
+          if (yy < 0 || yy >= height || xx < 0 || xx >= width) continue;
+          const ShadowInput& near = pixels[static_cast<size_t>(yy) * width + xx];
+          if (near.pad) continue;
+          sum_luma += near.luma;
+          sum_mean += near.mu_rank0;
+        }
+      }
+      bool luma = cfg.shadow_lo * sum_mean <= sum_luma * 1024 &&
+                  sum_luma * 1024 <= cfg.shadow_hi * sum_mean;
+      uint32_t partner = x ^ 1;
+      bool partner_passes = partner >= width || channel[static_cast<size_t>(y) * width + partner];
+      if (luma && channel[at] && partner_passes) shadow[at] = 1;
+    }
+  }
+  return shadow;
+}
+
+std::vector<uint8_t> morph_input(const FrameConfig& cfg, const std::vector<ShadowInput>& pixels) {
+  std::vector<uint8_t> shadow = shadow_mask(cfg, pixels);
+  std::vector<uint8_t> input(pixels.size(), kClassBg);
+  for (size_t at = 0; at < pixels.size(); at++) {
+    if (shadow[at]) {
+      input[at] = kClassShadow;
+    } else if (pixels[at].fg) {
+      input[at] = kClassFg;
+    }
+  }
+  return input;
+}
+
+std::vector<uint8_t> mask_classes(const std::vector<uint8_t>& input, uint32_t width,
+                                  uint32_t height, uint32_t k) {
+  std::vector<uint8_t> raw(input.size(), 0);
+  for (size_t at = 0; at < input.size(); at++) raw[at] = input[at] == kClassFg;
+  std::vector<uint8_t> classes = clean_mask(raw, width, height, k);
+  for (size_t at = 0; at < classes.size(); at++) {
+    if (!classes[at] && input[at] == kClassShadow) classes[at] = kClassShadow;
+  }
+  return classes;
+}
+
 uint64_t sendable_pixels(uint32_t width, uint32_t height, uint32_t k, uint64_t arrived) {
-  uint64_t reach = 2 * k - 2;
+  uint64_t reach = 2 * k - 1;
   uint64_t count = 0;
   for (uint64_t y = 0; y < height; y++) {
     for (uint64_t x = 0; x < width; x++) {

@@ -11,6 +11,7 @@ namespace egb {
 
 constexpr uint32_t kClassBg = 0;
 constexpr uint32_t kClassFg = 1;
+constexpr uint32_t kClassShadow = 2;
 constexpr uint32_t kMaskWordBytes = 16;
 constexpr uint32_t kMaskWordPixels = 64;
 constexpr uint32_t kTilePixels = 64;
@@ -27,8 +28,31 @@ std::vector<uint8_t> dilate(const std::vector<uint8_t>& in, uint32_t width, uint
 std::vector<uint8_t> clean_mask(const std::vector<uint8_t>& raw, uint32_t width,
                                 uint32_t height, uint32_t k);
 
-// pixels of the cleaned mask whose every input within 2k-2 rows and columns
-// lies among the first `arrived` input pixels
+// what the shadow classifier reads of one engine result
+struct ShadowInput {
+  bool fg = false;  // fg and not pad
+  bool pad = false;
+  uint32_t luma = 0;
+  uint32_t chroma = 0;
+  uint32_t mu_rank0 = 0;  // Q10.2
+  uint32_t cmu = 0;       // Q10.2 mean of the pixel's own channel
+};
+
+// shadow bit of every pixel of a frame
+std::vector<uint8_t> shadow_mask(const FrameConfig& cfg, const std::vector<ShadowInput>& pixels);
+
+// classes from the morphology's input (0 background, 1 foreground and not
+// shadow, 2 shadow): foreground where the cleaned mask is set, shadow where it
+// is clear and the input was shadow
+std::vector<uint8_t> mask_classes(const std::vector<uint8_t>& input, uint32_t width,
+                                  uint32_t height, uint32_t k);
+
+// the morphology's input of a frame, as mask_classes takes it
+std::vector<uint8_t> morph_input(const FrameConfig& cfg, const std::vector<ShadowInput>& pixels);
+
+// pixels of the final mask whose every input within 2k-1 rows and columns
+// (2k-2 for the morphology, one for the shadow window) lies among the first
+// `arrived` input pixels
 uint64_t sendable_pixels(uint32_t width, uint32_t height, uint32_t k, uint64_t arrived);
 
 // one burst of the mask port as the writer must issue it

@@ -86,6 +86,10 @@ struct FrameConfig {
   Zone zone[kZones];
   uint32_t zone_reset = 0;
   // mask chain, banks by frame parity
+  bool shadow_en = false;
+  uint32_t shadow_lo = 0;
+  uint32_t shadow_hi = 0;
+  uint32_t shadow_chroma = 0;
   bool morph_5x5 = false;
   uint64_t mask_base[2] = {};
   uint64_t tile_base[2] = {};
@@ -263,6 +267,11 @@ class RegModel {
                       << 32) |
                      (regs.at(kRegModelBaseLo) & 0xFFFFFFC0u);
     cfg.morph_5x5 = (mode >> 2) & 1;
+    cfg.shadow_en = (mode >> 1) & 1;
+    uint32_t shadow = regs.at(kRegShadow);
+    cfg.shadow_lo = shadow & 0xFF;
+    cfg.shadow_hi = (shadow >> 8) & 0xFF;
+    cfg.shadow_chroma = (shadow >> 16) & 0xFF;
     auto address = [&regs](uint32_t low, uint32_t high) {
       return (static_cast<uint64_t>(regs.at(high) & 0xFF) << 32) | (regs.at(low) & 0xFFFFFFF0u);
     };
