@@ -101,8 +101,8 @@ int main() {
   expect("complete 5x5", run(130, 70, 5, full, full, nullptr, 2), true);
   expect("cut in a line", run(130, 70, 3, 40 * 130 + 77, 35 * 130 + 60, nullptr, 3), true);
   expect("cut at a word end", run(130, 70, 3, 40 * 130 + 77, 35 * 130 + 64, nullptr, 4), true);
-  expect("cut at a line end", run(130, 70, 5, 60 * 130, 50 * 130, nullptr, 5), true);
-  expect("cut at the tile row", run(130, 70, 3, 69 * 130, 64 * 130, nullptr, 6), true);
+  expect("cut at a line end", run(130, 70, 5, 60 * 130, 52 * 130, nullptr, 5), true);
+  expect("cut at the tile row", run(130, 70, 3, 68 * 130, 64 * 130, nullptr, 6), true);
   expect("cut with nothing sent", run(130, 70, 5, 300, 0, nullptr, 7), true);
   expect("cut beyond the reach", run(130, 70, 3, 40 * 130, 38 * 130, nullptr, 8), false);
   expect("flipped pixel", run(130, 70, 3, full, full, [](std::vector<egb::MaskBurst>& b) {

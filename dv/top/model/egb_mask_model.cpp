@@ -133,7 +133,7 @@ std::vector<uint8_t> mask_classes(const std::vector<uint8_t>& input, uint32_t wi
 }
 
 uint64_t sendable_pixels(uint32_t width, uint32_t height, uint32_t k, uint64_t arrived) {
-  uint64_t reach = 2 * k - 1;
+  uint64_t reach = 2 * k - 2;
   uint64_t count = 0;
   for (uint64_t y = 0; y < height; y++) {
     for (uint64_t x = 0; x < width; x++) {

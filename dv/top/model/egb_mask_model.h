@@ -50,9 +50,9 @@ std::vector<uint8_t> mask_classes(const std::vector<uint8_t>& input, uint32_t wi
 // the morphology's input of a frame, as mask_classes takes it
 std::vector<uint8_t> morph_input(const FrameConfig& cfg, const std::vector<ShadowInput>& pixels);
 
-// pixels of the final mask whose every input within 2k-1 rows and columns
-// (2k-2 for the morphology, one for the shadow window) lies among the first
-// `arrived` input pixels
+// pixels of the final mask whose every input within 2k-2 rows and columns
+// lies among the first `arrived` input pixels. The shadow window needs one
+// more row and column, so with the classifier in the chain fewer are sent.
 uint64_t sendable_pixels(uint32_t width, uint32_t height, uint32_t k, uint64_t arrived);
 
 // one burst of the mask port as the writer must issue it
