@@ -45,16 +45,18 @@ Models
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
    * - mask model (``dv/top/model/egb_mask_model.cpp``)
-     - the opening and closing of the engine's mask with a square of 3 or 5
-       (erosion and dilation with the area outside the frame at 0), the mask
-       words, tile rows and bursts of a complete frame or of any prefix of a
-       cut frame, and the zone counts, written from `Mask morphology` and
-       `Mask and statistics traffic`
+     - the shadow classifier on the engine model's results, the opening and
+       closing of ``fg`` and not ``shadow`` with a square of 3 or 5 (erosion
+       and dilation with the area outside the frame at 0), the class rule,
+       the mask words, tile rows and bursts of a complete frame or of any
+       prefix of a cut frame, and the zone counts, written from `Shadow
+       classifier`, `Mask morphology` and `Mask and statistics traffic`
    * - SciPy morphology (``dv/top/mask_scipy.py``)
      - ``scipy.ndimage.binary_opening`` then ``binary_closing`` with
-       ``np.ones((k, k))`` and ``border_value=0`` on the raw mask of each
-       complete frame, compared with the mask the block wrote, independent of
-       the mask model's own morphology
+       ``np.ones((k, k))`` and ``border_value=0`` on the morphology input of
+       each complete frame, and the class rule, compared with the mask the
+       block wrote, independent of the mask model's own morphology. The
+       input's shadow bits come from the mask model.
    * - AXI4 memory (``dv/common/axi_mem.h``)
      - per-burst latency, random ready and valid deassertion on every
        channel, SLVERR and DECERR injection, protocol checks on the manager
@@ -124,19 +126,26 @@ Testbenches
        model
    * - ``test-mask-model``
      - mask model
-     - the model's morphology against SciPy on 56 random masks from 5% to 60%
-       foreground, sizes 64x32, 130x32, 130x33, 66x40, 3840x32 and two below
-       the block's minimum, both squares
+     - the model's morphology and class rule against SciPy on 56 random
+       inputs from 5% to 60% foreground with shadow speckle and bands, sizes
+       64x32, 130x32, 130x33, 66x40, 3840x32 and two below the block's
+       minimum, both squares; the model's shadow classes against the
+       classifier's NumPy reference on 28 frames with ratios on the window
+       limits; the mask checker fed with the model's own writes (must pass)
+       and with nine planted faults (each must fail)
    * - ``test-mask-scipy``
      - whole block
-     - the ``top_mask_*`` cases with the raw and written masks dumped, then
-       the SciPy comparison of every complete frame
+     - the ``top_mask_*`` cases with the morphology input and the written
+       mask dumped, then the SciPy comparison of every complete frame, cases
+       of ``dv/top/KNOWN_FAILING`` reported and left out
 
 Top-level cases
 ---------------
 
 Each case file names its scene, configuration, injected faults and the
-checks that apply.
+checks that apply. The runner reads ``dv/top/KNOWN_FAILING``, where a case
+that is expected to fail is listed with its reason. Such a case still runs and
+its result is printed.
 
 The mask port of every case is served by a 16-byte write-only memory with a
 latency of 8 to 40 clocks per burst and 30% ready deassertion on AW and W and
@@ -152,11 +161,10 @@ belongs to the oldest open model frame whose mask image or tile table holds
 its first word and has not yet been written there. A cut frame passes when
 its writes equal those of some prefix of the frame that ends within the
 pixels the morphology could send, that is those whose every input within
-``2k-2`` rows and columns arrived. A frame still in flight at a reset is not
+``2k-2`` rows and columns arrived (the shadow window needs one more, so the
+bound is loose by a row with the classifier in the chain). A frame still in flight at a reset is not
 compared. Error responses are injected by burst number, and each adds one to
-the expected MASK_ERROR_COUNT. The runner reads ``dv/top/KNOWN_FAILING``, where a case
-that is expected to fail is listed with its reason. Such a case still runs and
-its result is printed.
+the expected MASK_ERROR_COUNT.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +241,11 @@ its result is printed.
      - bypass frames between model frames of one parity, reset with mask
        writes in flight and an access on every port in the first cycle after
        it
+   * - ``top_mask_shadow_class_color``, ``top_mask_shadow_class_mono``,
+       ``top_mask_shadow_class_walkers``
+     - shadow classes on moving shadows in color and mono under both squares,
+       and a wide window over walkers with a cut frame. The other mask cases
+       run with SHADOW_EN clear.
 
 Cover points
 ------------

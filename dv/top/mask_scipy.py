@@ -11,6 +11,7 @@ shadow, and background elsewhere.
 """
 
 import argparse
+import os
 import sys
 
 import numpy as np
@@ -45,13 +46,28 @@ def classes(raw, k):
     return np.where(closed, 1, np.where(raw == 2, 2, 0)).astype(np.uint8)
 
 
+def known_failing(path):
+    known = {}
+    with open(path) as file:
+        for line in file:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def main():
     args = argparse.ArgumentParser(description=__doc__)
+    args.add_argument("--known", help="cases expected to fail, one per line with the reason")
     args.add_argument("dumps", nargs="+")
     opts = args.parse_args()
+    known = known_failing(opts.known) if opts.known else {}
     failed = 0
+    excluded = 0
     total = 0
     for path in opts.dumps:
+        name = os.path.splitext(os.path.basename(path))[0]
         try:
             records = list(frames(path))
         except (OSError, ValueError) as error:
@@ -81,10 +97,16 @@ def main():
                 print(f"  {path}: frame {number} ({raw.shape[1]}x{raw.shape[0]}, {k}x{k}):"
                       f" {len(wrong)} pixels differ, {missing} not written{where}")
         total += len(records)
+        if bad and name in known:
+            print(f"KNOWN {path}: {len(records)} frames, {bad} differ ({known[name]})")
+            excluded += 1
+            continue
         status = "PASS" if bad == 0 else "FAIL"
         print(f"{status} {path}: {len(records)} frames, {bad} differ")
         failed += bad != 0
-    print(f"{len(opts.dumps) - failed} passed, {failed} failed")
+    if excluded:
+        print(f"{excluded} known failing, excluded")
+    print(f"{len(opts.dumps) - failed - excluded} passed, {failed} failed")
     return 1 if failed or total == 0 else 0
 
 

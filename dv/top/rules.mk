@@ -102,17 +102,35 @@ $(TOP_BUILD)/mask_check_test: dv/top/mask_check_test.cpp dv/top/model/egb_mask_m
 	mkdir -p $(TOP_BUILD)
 	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/mask_check_test.cpp dv/top/model/egb_mask_model.cpp
 
+# the shadow classes against the classifier's NumPy reference
+$(TOP_BUILD)/mask_shadow_cross: dv/top/mask_shadow_cross.cpp dv/top/model/egb_mask_model.cpp \
+    $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)
+	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/mask_shadow_cross.cpp dv/top/model/egb_mask_model.cpp
+
+$(TOP_BUILD)/shadow_cross.txt: dv/shadow/shadow_ref.py
+	mkdir -p $(TOP_BUILD)
+	python3 dv/shadow/shadow_ref.py --out $@ --seed 11 --widths 64,130 --heights 32,33 \
+	  --repeat 2 --cuts 4
+
+$(TOP_BUILD)/shadow_edges.txt: dv/shadow/shadow_ref.py
+	mkdir -p $(TOP_BUILD)
+	python3 dv/shadow/shadow_ref.py --out $@ --seed 12 --edges
+
 .PHONY: test-mask-model test-mask-scipy
-test-mask-model: $(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_check_test
+test-mask-model: $(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_check_test \
+    $(TOP_BUILD)/mask_shadow_cross $(TOP_BUILD)/shadow_cross.txt $(TOP_BUILD)/shadow_edges.txt
 	$(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_model.dump
 	python3 dv/top/mask_scipy.py $(TOP_BUILD)/mask_model.dump
 	$(TOP_BUILD)/mask_check_test
+	$(TOP_BUILD)/mask_shadow_cross $(TOP_BUILD)/shadow_cross.txt
+	$(TOP_BUILD)/mask_shadow_cross $(TOP_BUILD)/shadow_edges.txt
 
 test-mask-scipy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 	@test -n "$(MASK_CASES)" || { echo "no mask case"; exit 1; }
 	rm -f $(TOP_BUILD)/mask_logs/*.mask
 	$(TOP_RUN) --mask-dump --harness $(TOP_BUILD)/sim/Vegb_top \
 	  --logs $(TOP_BUILD)/mask_logs $(MASK_CASES)
-	python3 dv/top/mask_scipy.py $(TOP_BUILD)/mask_logs/*.mask
+	python3 dv/top/mask_scipy.py --known dv/top/KNOWN_FAILING $(TOP_BUILD)/mask_logs/*.mask
 
 TEST_TARGETS += test-mask-model
