@@ -67,7 +67,10 @@ module egb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> !apb_pready ##1 apb_pready)
   else $error("transfer without exactly one wait state");
 
-  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  // The first edge of a run is left out. A random start state can hold the
+  // synchronized reset low from the start, and the simulator then applies the
+  // asynchronous reset at that edge, not before it.
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !apb_pready)
   else $error("pready during reset");
 
   // interrupt
