@@ -476,10 +476,62 @@ module egb_regs
     end
   end
 
+  // field limits applied by the commit
+  localparam int unsigned STRIDE_W = 12;
+  localparam int unsigned MASK_BEAT_PIXELS_W = 6;
+
+  egb_cfg_t cfg_limited;
+  logic [STRIDE_W-1:0] mask_line_beats;
+
+  assign mask_line_beats = STRIDE_W'(cfg_shadow_q.width[COORD_W-1:MASK_BEAT_PIXELS_W])
+      + STRIDE_W'(|cfg_shadow_q.width[MASK_BEAT_PIXELS_W-1:0]);
+
+  always_comb begin
+    cfg_limited = cfg_shadow_q;
+
+    if (cfg_shadow_q.alpha == '0) begin
+      cfg_limited.alpha = ALPHA_W'(1);
+    end
+    if (cfg_shadow_q.k2 == '0) begin
+      cfg_limited.k2 = K2_W'(1);
+    end
+    if (cfg_shadow_q.init_weight == '0) begin
+      cfg_limited.init_weight = WEIGHT_W'(1);
+    end
+
+    // variance floor, ceiling and initial value in that order
+    if (cfg_shadow_q.var_min == '0) begin
+      cfg_limited.var_min = VARREG_W'(1);
+    end
+    if (cfg_shadow_q.var_max < cfg_limited.var_min) begin
+      cfg_limited.var_max = cfg_limited.var_min;
+    end
+    if (cfg_shadow_q.init_var < cfg_limited.var_min) begin
+      cfg_limited.init_var = cfg_limited.var_min;
+    end else if (cfg_shadow_q.init_var > cfg_limited.var_max) begin
+      cfg_limited.init_var = cfg_limited.var_max;
+    end
+
+    if (cfg_shadow_q.track_clamp_lo > GAIN_ONE) begin
+      cfg_limited.track_clamp_lo = GAIN_ONE;
+    end
+    if (cfg_shadow_q.track_clamp_hi < GAIN_ONE) begin
+      cfg_limited.track_clamp_hi = GAIN_ONE;
+    end
+
+    if (cfg_shadow_q.shadow_lo > cfg_shadow_q.shadow_hi) begin
+      cfg_limited.shadow_en = 1'b0;
+    end
+
+    if (cfg_shadow_q.mask_stride[15:4] < mask_line_beats) begin
+      cfg_limited.mask_stride[15:4] = mask_line_beats;
+    end
+  end
+
   // active copy
   always_comb begin
     if (commit_take) begin
-      cfg_active_d = cfg_shadow_q;
+      cfg_active_d = cfg_limited;
     end else begin
       cfg_active_d = cfg_active_q;
       cfg_active_d.model_reset = 1'b0;

@@ -73,6 +73,7 @@
 #define EGB_LEARN_FAST_COUNT_SHIFT      16u
 #define EGB_LEARN_FAST_COUNT_MASK       0x003F0000u
 #define EGB_LEARN_RESET                 0x00100800u
+#define EGB_ALPHA_MIN                   1u
 
 #define EGB_MATCH                       0x04Cu
 #define EGB_MATCH_K2_SHIFT              0u
@@ -80,11 +81,13 @@
 #define EGB_MATCH_BG_THRESH_SHIFT       16u
 #define EGB_MATCH_BG_THRESH_MASK        0xFFFF0000u
 #define EGB_MATCH_RESET                 0xB3330064u
+#define EGB_K2_MIN                      1u
 
 #define EGB_INIT_WEIGHT                 0x050u
 #define EGB_INIT_WEIGHT_WEIGHT_SHIFT    0u
 #define EGB_INIT_WEIGHT_WEIGHT_MASK     0x0000FFFFu
 #define EGB_INIT_WEIGHT_RESET           0x00000CCDu
+#define EGB_INIT_WEIGHT_MIN             1u
 
 #define EGB_INIT_VAR                    0x054u
 #define EGB_INIT_VAR_VAR_SHIFT          0u
@@ -97,6 +100,7 @@
 #define EGB_VAR_LIMIT_VAR_MAX_SHIFT     16u
 #define EGB_VAR_LIMIT_VAR_MAX_MASK      0x7FFF0000u
 #define EGB_VAR_LIMIT_RESET             0x7D000080u
+#define EGB_VAR_MIN_MIN                 1u
 
 #define EGB_CHROMA_THRESH               0x05Cu
 #define EGB_CHROMA_THRESH_THRESH_SHIFT  0u
@@ -123,6 +127,8 @@
 #define EGB_TRACK_CLAMP_HI_SHIFT        16u
 #define EGB_TRACK_CLAMP_HI_MASK         0xFFFF0000u
 #define EGB_TRACK_CLAMP_RESET           0x80002000u
+#define EGB_TRACK_CLAMP_LO_MAX          0x4000u
+#define EGB_TRACK_CLAMP_HI_MIN          0x4000u
 
 #define EGB_TRACK_MAJORITY              0x06Cu
 #define EGB_TRACK_MAJORITY_MAJORITY_SHIFT 0u
@@ -133,19 +139,24 @@
 #define EGB_MODEL_BASE_LO               0x080u
 #define EGB_MODEL_BASE_HI               0x084u
 #define EGB_MODEL_BASE_LO_MASK          0xFFFFFFC0u
+#define EGB_MODEL_BASE_ALIGN            64u
 #define EGB_MASK_BASE0_LO               0x088u
 #define EGB_MASK_BASE0_HI               0x08Cu
 #define EGB_MASK_BASE1_LO               0x090u
 #define EGB_MASK_BASE1_HI               0x094u
 #define EGB_MASK_BASE_LO_MASK           0xFFFFFFF0u
+#define EGB_MASK_BASE_ALIGN             16u
 #define EGB_MASK_STRIDE                 0x098u
 #define EGB_MASK_STRIDE_MASK            0x0000FFF0u
 #define EGB_MASK_STRIDE_RESET           0x000003C0u
+/* the commit raises a shorter stride to the mask line length */
+#define EGB_MASK_STRIDE_MIN(width)      ((((width) + 63u) / 64u) * 16u)
 #define EGB_TILE_BASE0_LO               0x0A0u
 #define EGB_TILE_BASE0_HI               0x0A4u
 #define EGB_TILE_BASE1_LO               0x0A8u
 #define EGB_TILE_BASE1_HI               0x0ACu
 #define EGB_TILE_BASE_LO_MASK           0xFFFFFFF0u
+#define EGB_TILE_BASE_ALIGN             16u
 #define EGB_BASE_HI_MASK                0x000000FFu
 
 /* error counters, 16-bit saturating, any write clears */

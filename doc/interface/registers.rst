@@ -406,19 +406,148 @@ Frame and learning
      - share of the stable pixels that the fullest bin and its neighbours
        must hold, unsigned Q0.8, 0.5 (``cfg.track_majority``)
 
-WIDTH and HEIGHT are clamped when written. A WIDTH below 64 is stored as 64
-and one above 3840 as 3840, and bit 0 is always stored and read as zero.
-A HEIGHT below 32 is stored as 32 and one above 2160 as 2160. Reads return the
-stored value. Only the bytes selected by the strobes are taken from the write
-data before the clamp is applied.
+Field limits
+~~~~~~~~~~~~
 
-No other field is clamped. ALPHA is used as written: values from 0x0040
-(1/1024) to 0x1000 (1/16) lie within the specification's accuracy targets,
-values outside that range work but are not covered by them, and 0 stops
-learning once the fast-learning schedule of a pair has ended. Software must
-keep VAR_MIN at or below INIT_VAR and INIT_VAR at or below VAR_MAX, and
-TRACK_CLAMP.LO at or below 0x4000 and HI at or above it. The block does not
-check these orderings.
+Every value that a field's bits can hold is accepted. A value that the block
+cannot use as written is brought into range by the rules below, so no write
+or commit is refused and no interrupt cause is raised for a configuration
+value.
+
+WIDTH and HEIGHT are limited when written, so a read returns the frame size
+that the next commit takes. Only the bytes selected by the strobes are taken
+from the write data before the limit is applied. Every other limit is applied
+by the commit to the value that it copies into the active copy, and a read
+returns the value as written, because several limits compare two fields that
+software can write in either order. The commit applies the rows in table
+order, and a field named in a bound stands for the value that the commit
+gives that field. A held commit copies nothing, so it applies no limit.
+
+A value below Lowest is replaced by Lowest and a value above Highest by
+Highest. An empty bound does not apply. A value within the bounds is rounded
+down to a multiple of Step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 26 26 8
+
+   * - Register
+     - Field
+     - Applied
+     - Lowest
+     - Highest
+     - Step
+   * - FRAME_SIZE
+     - WIDTH
+     - write
+     - 64
+     - 3840
+     - 2
+   * - FRAME_SIZE
+     - HEIGHT
+     - write
+     - 32
+     - 2160
+     - 1
+   * - LEARN
+     - ALPHA
+     - commit
+     - 1
+     -
+     - 1
+   * - MATCH
+     - K2
+     - commit
+     - 1
+     -
+     - 1
+   * - INIT_WEIGHT
+     - WEIGHT
+     - commit
+     - 1
+     -
+     - 1
+   * - VAR_LIMIT
+     - VAR_MIN
+     - commit
+     - 1
+     -
+     - 1
+   * - VAR_LIMIT
+     - VAR_MAX
+     - commit
+     - VAR_LIMIT.VAR_MIN
+     -
+     - 1
+   * - INIT_VAR
+     - VAR
+     - commit
+     - VAR_LIMIT.VAR_MIN
+     - VAR_LIMIT.VAR_MAX
+     - 1
+   * - TRACK_CLAMP
+     - LO
+     - commit
+     -
+     - 0x4000
+     - 1
+   * - TRACK_CLAMP
+     - HI
+     - commit
+     - 0x4000
+     -
+     - 1
+   * - MODE
+     - SHADOW_EN
+     - commit
+     -
+     - SHADOW.LO <= SHADOW.HI
+     - 1
+   * - MASK_STRIDE
+     - STRIDE
+     - commit
+     - ceil(FRAME_SIZE.WIDTH / 64)
+     -
+     - 1
+
+A comparison in a bound counts as 1 when it holds and 0 otherwise.
+
+The limits have these effects:
+
+* A learning rate of zero would leave the means of matched components fixed
+  while unmatched pixels still replace slot 2, so ALPHA 0 is taken as 1
+  (1/65536). A zone with FREEZE set is the way to stop learning. ALPHA from
+  0x0040 (1/1024) to 0x1000 (1/16) lies within the specification's accuracy
+  targets, and other values work but are not covered by them.
+* A K2 of zero would match a pixel only at exactly a component's mean, so it
+  is taken as 1 (0.0625).
+* An INIT_WEIGHT or VAR_MIN of 0 is taken as 1. VAR_MAX is raised to VAR_MIN,
+  and INIT_VAR is brought between the two. The engine gets the same result
+  from its own frame constants, where the floor wins (see `Pixel
+  processing`_), so these rules leave every record and result unchanged.
+* TRACK_CLAMP.LO above one (0x4000) is taken as one and HI below one is
+  raised to one, so a gain is never clamped to the far side of one and LO
+  never exceeds HI.
+* With SHADOW.LO above SHADOW.HI the luma-ratio window is empty, and the
+  commit clears SHADOW_EN, so shadow suppression is off for that frame.
+* The STRIDE field counts 16-byte units, so the stride is raised to
+  16 * ceil(WIDTH / 64) bytes, the length of a mask line of two bits per
+  pixel in 16-byte beats. Mask lines then never overlap.
+
+Every other field is used as written:
+
+* Bits 5:0 of MODEL_BASE_LO, and bits 3:0 of the mask and tile bases and of
+  MASK_STRIDE, are not stored. A write ignores them and a read returns zero,
+  so the address in use is the written one rounded down to a multiple of 64
+  or 16 bytes. Software must align its regions itself.
+* Zone corners are stored and committed as written. A zone with X0 above X1
+  or Y0 above Y1 holds no pixel, and a zone holds only the part of its
+  rectangle that lies inside the frame. A zone that is inverted or lies
+  wholly beyond the frame has no effect, and its RESET command initializes no
+  record.
+* DENOISE takes every value from 0 (off) to 15. FAST_COUNT takes every value
+  from 0 to 63. A FAST_COUNT of 0 or 1 turns fast learning off, because the
+  count of a pair that is updated is at least 1.
 
 Memory layout
 ~~~~~~~~~~~~~

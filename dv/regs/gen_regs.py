@@ -3,6 +3,7 @@
 the interface specification (reStructuredText list-tables)."""
 
 import argparse
+import ast
 import re
 import sys
 
@@ -77,11 +78,17 @@ def cfg_path(description, n):
 def collect(text):
     fields = []
     events = []
+    limits = []
     for _title, rows in list_tables(text):
         if not rows:
             continue
         header = [h.lower() for h in rows[0]]
         body = rows[1:]
+        if header[:3] == ["register", "field", "applied"]:
+            for row in body:
+                cell = dict(zip(header, row))
+                limits.append(cell)
+            continue
         if header[:2] == ["bit", "event"]:
             for row in body:
                 counter = row[2] if row[2].lower() != "none" else ""
@@ -120,10 +127,118 @@ def collect(text):
                         "cfg": cfg_path(description, n),
                     }
                 )
-    return fields, events
+    return fields, events, limits
 
 
-def write_sv(fields, events, out):
+def field_index(fields, register, name):
+    for index, f in enumerate(fields):
+        if f["register"] == register and f["field"] == name:
+            return index
+    sys.exit("limit names unknown field %s.%s" % (register, name))
+
+
+class Bound:
+    """A bound cell as a SystemVerilog expression over the field values v[]."""
+
+    def __init__(self, fields, text):
+        self.fields = fields
+        self.refs = []
+        self.sv = self.convert(ast.parse(text, mode="eval").body) if text else ""
+
+    def convert(self, node):
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return "32'd%d" % node.value
+        if isinstance(node, ast.Attribute) and isinstance(node.value, ast.Name):
+            index = field_index(self.fields, node.value.id, node.attr)
+            if index not in self.refs:
+                self.refs.append(index)
+            return "v[%d]" % index
+        if isinstance(node, ast.Call) and getattr(node.func, "id", "") == "ceil":
+            inner = node.args[0]
+            if len(node.args) != 1 or not isinstance(inner, ast.BinOp) \
+                    or not isinstance(inner.op, ast.Div):
+                sys.exit("ceil takes one quotient")
+            left = self.convert(inner.left)
+            right = self.convert(inner.right)
+            return "((%s + %s - 32'd1) / %s)" % (left, right, right)
+        if isinstance(node, ast.BinOp):
+            ops = {ast.Add: "+", ast.Sub: "-", ast.Mult: "*"}
+            if type(node.op) not in ops:
+                sys.exit("unsupported operator in a bound")
+            return "(%s %s %s)" % (self.convert(node.left), ops[type(node.op)],
+                                   self.convert(node.right))
+        if isinstance(node, ast.Compare) and len(node.ops) == 1:
+            ops = {ast.Lt: "<", ast.LtE: "<=", ast.Gt: ">", ast.GtE: ">=",
+                   ast.Eq: "==", ast.NotEq: "!="}
+            return "32'(%s %s %s)" % (self.convert(node.left), ops[type(node.ops[0])],
+                                      self.convert(node.comparators[0]))
+        sys.exit("unsupported bound %s" % ast.dump(node))
+
+
+def limit_rows(fields, limits):
+    rows = []
+    for cell in limits:
+        index = field_index(fields, cell["register"], cell["field"])
+        applied = cell["applied"]
+        if applied not in ("write", "commit"):
+            sys.exit("unknown limit time %r" % applied)
+        lowest = Bound(fields, cell["lowest"])
+        highest = Bound(fields, cell["highest"])
+        step = number(cell["step"]) if cell.get("step") else 1
+        if applied == "write" and (lowest.refs or highest.refs):
+            sys.exit("a write limit cannot name another field")
+        refs = lowest.refs + [r for r in highest.refs if r not in lowest.refs]
+        if len(refs) > 2:
+            sys.exit("a limit names more than two fields")
+        rows.append({"index": index, "commit": applied == "commit", "lowest": lowest.sv,
+                     "highest": highest.sv, "step": step, "refs": refs + [-1] * (2 - len(refs))})
+    return rows
+
+
+def write_limit_sv(fields, rows, out):
+    out.write("localparam int LIMIT_COUNT = %d;\n\n" % len(rows))
+    out.write("function automatic void spec_limits(ref limit_t table_out[$]);\n")
+    for row in rows:
+        f = fields[row["index"]]
+        out.write("  table_out.push_back('{%d, \"%s\", \"%s\", 1'b%d, %d, %d});\n"
+                  % (row["index"], f["register"], f["field"], 1 if row["commit"] else 0,
+                     row["refs"][0], row["refs"][1]))
+    out.write("endfunction\n\n")
+
+    def body(row, indent):
+        target = "v[%d]" % row["index"]
+        text = ""
+        if row["lowest"]:
+            text += "%sif (%s < %s) %s = %s;\n" % (indent, target, row["lowest"], target,
+                                                 row["lowest"])
+        if row["highest"]:
+            text += "%sif (%s > %s) %s = %s;\n" % (indent, target, row["highest"], target,
+                                                 row["highest"])
+        if row["step"] > 1:
+            text += "%s%s = %s - %s %% 32'd%d;\n" % (indent, target, target, target, row["step"])
+        return text
+
+    out.write("// limits applied when a field is written, on the field values by index\n")
+    out.write("function automatic void write_limits(int index, ref logic [31:0] v[FIELD_COUNT]);\n")
+    out.write("  case (index)\n")
+    for row in rows:
+        if row["commit"]:
+            continue
+        out.write("    %d: begin\n" % row["index"])
+        out.write(body(row, "      "))
+        out.write("    end\n")
+    out.write("    default: ;\n")
+    out.write("  endcase\n")
+    out.write("endfunction\n\n")
+    out.write("// limits applied by the commit, in table order\n")
+    out.write("function automatic void commit_limits(ref logic [31:0] v[FIELD_COUNT]);\n")
+    for row in rows:
+        if row["commit"]:
+            out.write(body(row, "  "))
+    out.write("endfunction\n\n")
+
+
+def write_sv(fields, events, limits, out):
     counters = {}
     for f in fields:
         if f["access"] == "WC":
@@ -159,6 +274,7 @@ def write_sv(fields, events, out):
             % (bit, name, 1 if counter else 0, max(offset, 0))
         )
     out.write("endfunction\n\n")
+    write_limit_sv(fields, limit_rows(fields, limits), out)
     out.write("// active copy of a field, by its index in the table\n")
     out.write("function automatic logic [31:0] cfg_value(egb_pkg::egb_cfg_t cfg, int index);\n")
     out.write("  case (index)\n")
@@ -178,12 +294,12 @@ def main():
     parser.add_argument("output")
     args = parser.parse_args()
     with open(args.spec, encoding="utf-8") as handle:
-        fields, events = collect(handle.read())
-    if not fields or not events:
-        sys.exit("no register or event table found in %s" % args.spec)
+        fields, events, limits = collect(handle.read())
+    if not fields or not events or not limits:
+        sys.exit("no register, event or limit table found in %s" % args.spec)
     with open(args.output, "w", encoding="utf-8") as out:
-        write_sv(fields, events, out)
-    print("gen_regs: %d fields, %d events" % (len(fields), len(events)))
+        write_sv(fields, events, limits, out)
+    print("gen_regs: %d fields, %d events, %d limits" % (len(fields), len(events), len(limits)))
 
 
 if __name__ == "__main__":

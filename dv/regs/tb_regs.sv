@@ -24,6 +24,15 @@ module tb_regs;
   } field_t;
 
   typedef struct {
+    int index;
+    string register;
+    string field;
+    bit at_commit;
+    int ref0;
+    int ref1;
+  } limit_t;
+
+  typedef struct {
     int bit_index;
     string name;
     bit has_counter;
@@ -87,6 +96,7 @@ module tb_regs;
   // specification tables
   field_t fields[$];
   event_t events[$];
+  limit_t limits[$];
   bit mapped[1024];
 
   // reference model
@@ -97,8 +107,6 @@ module tb_regs;
   int index_hold;
   int index_status;
   int index_enable;
-  int index_width;
-  int index_height;
   int index_frame_count;
   int index_gain;
   int counter_index[EVENTS_W];
@@ -173,6 +181,7 @@ module tb_regs;
       logic [31:0] field_mask;
       logic [31:0] written;
       logic [31:0] merged;
+      logic [31:0] limited[FIELD_COUNT];
       int width;
       if (fields[i].offset != {address[11:2], 2'b00}) continue;
       width = fields[i].msb - fields[i].lsb + 1;
@@ -182,17 +191,10 @@ module tb_regs;
         ACC_RW: begin
           merged = (value[i] << fields[i].lsb) & ~byte_mask;
           merged = (merged | (data & byte_mask)) & field_mask;
-          merged = merged >> fields[i].lsb;
-          if (i == index_width) begin
-            if (merged < 64) merged = 64;
-            if (merged > 3840) merged = 3840;
-            merged[0] = 1'b0;
-          end
-          if (i == index_height) begin
-            if (merged < 32) merged = 32;
-            if (merged > 2160) merged = 2160;
-          end
-          value[i] = merged;
+          limited = value;
+          limited[i] = merged >> fields[i].lsb;
+          write_limits(i, limited);
+          value[i] = limited[i];
         end
         ACC_WS:  value[i] = value[i] | written;
         ACC_W1C: value[i] = value[i] & ~written;
@@ -206,10 +208,13 @@ module tb_regs;
   function automatic void model_cycle(bit write_done, logic [11:0] address, logic [31:0] data,
                                       logic [3:0] strobe, bit commit, logic [EVENTS_W-1:0] pulses);
     logic [31:0] previous[FIELD_COUNT];
+    logic [31:0] limited[FIELD_COUNT];
     logic [31:0] status_before;
     logic [31:0] enable_before;
     bit held;
     previous = value;
+    limited = value;
+    commit_limits(limited);
     status_before = value[index_status];
     enable_before = value[index_enable];
     held = value[index_hold][0];
@@ -223,7 +228,7 @@ module tb_regs;
           active[i] = held ? '0 : previous[i];
           if (!held && previous[i] != 0) value[i] = value[i] & ~previous[i];
         end else if (!held) begin
-          active[i] = previous[i];
+          active[i] = limited[i];
         end
       end
       if (!held) frame_count = frame_count + 1;
@@ -701,6 +706,151 @@ module tb_regs;
     read_all();
   endtask
 
+  // write one field and keep the other fields of its register
+  task automatic write_field(int i, logic [31:0] field_value);
+    bit is_mapped;
+    logic [31:0] word;
+    logic [31:0] mask;
+    word = model_read(fields[i].offset, is_mapped);
+    mask = ones(fields[i].msb - fields[i].lsb + 1) << fields[i].lsb;
+    word = (word & ~mask) | ((field_value << fields[i].lsb) & mask);
+    apb_write(fields[i].offset, word);
+  endtask
+
+  // the value that a limit gives a field, with the other fields as they stand
+  function automatic logic [31:0] limited_value(limit_t limit, logic [31:0] field_value);
+    logic [31:0] trial[FIELD_COUNT];
+    trial = value;
+    trial[limit.index] = field_value;
+    if (limit.at_commit) commit_limits(trial);
+    else write_limits(limit.index, trial);
+    return trial[limit.index];
+  endfunction
+
+  // values at and around the bounds, the ends of the field and a random one
+  function automatic void edge_values(limit_t limit, ref logic [31:0] values[$]);
+    int i = limit.index;
+    logic [31:0] top = ones(fields[i].msb - fields[i].lsb + 1);
+    logic [31:0] lowest = limited_value(limit, 32'h0);
+    logic [31:0] highest = limited_value(limit, top);
+    values.delete();
+    values.push_back(32'h0);
+    values.push_back(32'h1);
+    values.push_back(top);
+    values.push_back($urandom & top);
+    for (int delta = -1; delta <= 1; delta++) begin
+      values.push_back((lowest + 32'(delta)) & top);
+      values.push_back((highest + 32'(delta)) & top);
+    end
+    if (limit.ref0 >= 0) values.push_back(value[limit.ref0] & top);
+    if (limit.ref1 >= 0) values.push_back(value[limit.ref1] & top);
+  endfunction
+
+  task automatic test_limits();
+    test_name = "field limits";
+    apply_reset();
+    spec_limits(limits);
+    if (limits.size() != LIMIT_COUNT) $fatal(1, "limit table incomplete");
+    foreach (limits[row]) begin
+      limit_t limit = limits[row];
+      int i = limit.index;
+      int acted = 0;
+      int kept = 0;
+      for (int round = 0; round < 4; round++) begin
+        logic [31:0] values[$];
+        int others[2] = '{limit.ref0, limit.ref1};
+        // the fields that a bound names, at their ends, equal or random
+        foreach (others[k]) begin
+          int other = others[k];
+          logic [31:0] top;
+          if (other < 0) continue;
+          top = ones(fields[other].msb - fields[other].lsb + 1);
+          case ($urandom_range(0, 3))
+            0: write_field(other, 32'h0);
+            1: write_field(other, top);
+            2: write_field(other, value[i]);
+            default: write_field(other, $urandom & top);
+          endcase
+        end
+        edge_values(limit, values);
+        foreach (values[k]) begin
+          logic [31:0] expected;
+          expected = limited_value(limit, values[k]);
+          if (expected !== values[k]) acted++;
+          else kept++;
+          write_field(i, values[k]);
+          apb_read(fields[i].offset);
+          pulse_commit();
+          idle(1);
+          check(cfg_value(regs_cfg, i) === expected, $sformatf(
+                "%s.%s written %h is committed as %h, expected %h",
+                limit.register,
+                limit.field,
+                values[k],
+                cfg_value(regs_cfg, i),
+                expected
+                ));
+        end
+      end
+      // each rule is seen both changing a value and leaving one alone
+      check(acted > 0 && kept > 0, $sformatf(
+            "%s.%s limit not exercised, %0d changed and %0d kept",
+            limit.register,
+            limit.field,
+            acted,
+            kept
+            ));
+    end
+
+    // fields used as written, each at both ends and at a random value
+    foreach (fields[i]) begin
+      bit limited = 1'b0;
+      logic [31:0] top;
+      foreach (limits[row]) if (limits[row].index == i) limited = 1'b1;
+      if (limited || fields[i].access != ACC_RW || !fields[i].shadowed) continue;
+      top = ones(fields[i].msb - fields[i].lsb + 1);
+      for (int k = 0; k < 3; k++) begin
+        logic [31:0] written = (k == 0) ? 32'h0 : ((k == 1) ? top : ($urandom & top));
+        write_field(i, written);
+        pulse_commit();
+        idle(1);
+        if (fields[i].cfg == "") continue;
+        check(cfg_value(regs_cfg, i) === written, $sformatf(
+              "%s.%s written %h is committed as %h",
+              fields[i].register,
+              fields[i].field,
+              written,
+              cfg_value(regs_cfg, i)
+              ));
+      end
+    end
+
+    // unaligned bases and stride, zone rectangles inverted and beyond the frame
+    apb_write(12'h080, 32'h1234_567F);
+    apb_write(12'h088, 32'hFFFF_FFFF);
+    apb_write(12'h090, 32'h0000_0019);
+    apb_write(12'h098, 32'h0000_0FFF);
+    apb_write(12'h0A0, 32'h8000_000F);
+    apb_write(12'h0A8, 32'h0000_0101);
+    apb_write(12'h100 + 12'h10 * 3, 32'h0032_0064);
+    apb_write(12'h104 + 12'h10 * 3, 32'h0FFF_0BB8);
+    apb_write(12'h100 + 12'h10 * 7, 32'h0FFF_0F00);
+    apb_write(12'h104 + 12'h10 * 7, 32'h0010_0020);
+    apb_write(12'h108 + 12'h10 * 7, 32'h0000_0007);
+    pulse_commit();
+    idle(2);
+    check(regs_cfg.model_base[31:0] == 32'h1234_5640, "model base not rounded down to 64 bytes");
+    check(regs_cfg.mask_base0[31:0] == 32'hFFFF_FFF0, "mask base not rounded down to 16 bytes");
+    check(regs_cfg.tile_base0[31:0] == 32'h8000_0000, "tile base not rounded down to 16 bytes");
+    check(regs_cfg.mask_stride == 16'h0FF0, "mask stride not rounded down to 16 bytes");
+    check(regs_cfg.zone[3].x0 == 12'h064 && regs_cfg.zone[3].x1 == 12'h032,
+          "inverted zone not kept as written");
+    check(regs_cfg.zone[7].x1 == 12'hFFF && regs_cfg.zone[3].y1 == 12'hFFF,
+          "zone beyond the frame not kept as written");
+    read_all();
+    apply_reset();
+  endtask
+
   task automatic test_unmapped();
     test_name = "unmapped";
     apply_reset();
@@ -726,8 +876,6 @@ module tb_regs;
     index_hold = find_field("CTRL", "HOLD");
     index_status = find_field("IRQ_STATUS", "STATUS");
     index_enable = find_field("IRQ_ENABLE", "ENABLE");
-    index_width = find_field("FRAME_SIZE", "WIDTH");
-    index_height = find_field("FRAME_SIZE", "HEIGHT");
     index_frame_count = find_field("FRAME_COUNT", "COUNT");
     index_gain = find_field("GAIN", "GAIN");
     foreach (counter_index[e]) counter_index[e] = -1;
@@ -748,6 +896,7 @@ module tb_regs;
     test_counters();
     test_gain();
     test_reset_in_traffic();
+    test_limits();
     test_unmapped();
 
     idle(4);

@@ -30,6 +30,30 @@ module egb_regs_chk
   logic apb_setup;
   logic apb_access;
 
+  // the shadow copy as the commit takes it, after the field limits
+  function automatic egb_cfg_t limited(egb_cfg_t cfg);
+    egb_cfg_t result;
+    logic [VARREG_W-1:0] floor_value;
+    logic [11:0] line_beats;
+    result = cfg;
+    floor_value = (cfg.var_min == '0) ? VARREG_W'(1) : cfg.var_min;
+    line_beats = 12'((13'(cfg.width) + 13'd63) >> 6);
+    result.alpha = (cfg.alpha == '0) ? ALPHA_W'(1) : cfg.alpha;
+    result.k2 = (cfg.k2 == '0) ? K2_W'(1) : cfg.k2;
+    result.init_weight = (cfg.init_weight == '0) ? WEIGHT_W'(1) : cfg.init_weight;
+    result.var_min = floor_value;
+    result.var_max = (cfg.var_max < floor_value) ? floor_value : cfg.var_max;
+    result.init_var = (cfg.init_var < floor_value) ? floor_value
+        : ((cfg.init_var > result.var_max) ? result.var_max : cfg.init_var);
+    result.track_clamp_lo = (cfg.track_clamp_lo > GAIN_ONE) ? GAIN_ONE : cfg.track_clamp_lo;
+    result.track_clamp_hi = (cfg.track_clamp_hi < GAIN_ONE) ? GAIN_ONE : cfg.track_clamp_hi;
+    result.shadow_en = cfg.shadow_en && (cfg.shadow_lo <= cfg.shadow_hi);
+    if (cfg.mask_stride[15:4] < line_beats) begin
+      result.mask_stride[15:4] = line_beats;
+    end
+    return result;
+  endfunction
+
   assign apb_setup  = apb_psel && !apb_penable;
   assign apb_access = apb_psel && apb_penable;
 
@@ -86,10 +110,18 @@ module egb_regs_chk
   else $error("active configuration changed without a commit");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fc_regs_commit && !ctrl_hold_q) |=> (regs_cfg == $past(
-      cfg_shadow_q
+      (fc_regs_commit && !ctrl_hold_q) |=> (regs_cfg == limited(
+      $past(cfg_shadow_q)
   )))
   else $error("commit did not copy the shadow configuration");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_cfg.alpha != '0) && (regs_cfg.k2 != '0) && (regs_cfg.init_weight != '0)
+      && (regs_cfg.var_min != '0) && (regs_cfg.var_min <= regs_cfg.init_var)
+      && (regs_cfg.init_var <= regs_cfg.var_max) && (regs_cfg.track_clamp_lo <= GAIN_ONE)
+      && (regs_cfg.track_clamp_hi >= GAIN_ONE)
+      && (!regs_cfg.shadow_en || (regs_cfg.shadow_lo <= regs_cfg.shadow_hi)))
+  else $error("active configuration outside its limits");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (fc_regs_commit && ctrl_hold_q) |=> !regs_cfg.model_reset && (regs_cfg.zone_reset == '0))
