@@ -1,5 +1,6 @@
 #!/bin/bash
-# draw.sh UNIT COUNT SEED TEST FILES... : appends COUNT new rows for UNIT to mutants.tsv
+# draw.sh UNIT COUNT SEED TEST FILES... : appends COUNT new rows for UNIT to mutants.tsv,
+# half of them on control lines, or all of one kind with KIND=control or KIND=data
 set -eu
 unit=$1
 count=$2
@@ -17,7 +18,15 @@ candidates=$(mktemp)
 trap 'rm -f "$candidates" "$candidates".*' EXIT
 python3 "$here/mutate.py" candidates "$@" >"$candidates"
 
-half=$((count / 2))
-grep '	control	' "$candidates" | shuf -n "$half" --random-source=<(seeded "$seed-control") >"$candidates.control" || true
-grep '	data	' "$candidates" | shuf -n "$((count - half))" --random-source=<(seeded "$seed-data") >"$candidates.data" || true
+case "${KIND:-}" in
+  "") control=$((count / 2)) ;;
+  control) control=$count ;;
+  data) control=0 ;;
+  *)
+    echo "KIND must be control, data or unset" >&2
+    exit 1
+    ;;
+esac
+grep '	control	' "$candidates" | shuf -n "$control" --random-source=<(seeded "$seed-control") >"$candidates.control" || true
+grep '	data	' "$candidates" | shuf -n "$((count - control))" --random-source=<(seeded "$seed-data") >"$candidates.data" || true
 cat "$candidates.control" "$candidates.data" | python3 "$here/mutate.py" rows "$unit" "$test_target" "$table"
