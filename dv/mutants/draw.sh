@@ -1,6 +1,7 @@
 #!/bin/bash
 # draw.sh UNIT COUNT SEED TEST FILES... : appends COUNT new rows for UNIT to mutants.tsv,
-# half of them on control lines, or all of one kind with KIND=control or KIND=data
+# half of them on control lines, or all of one kind with KIND=control or KIND=data.
+# A line that a row already holds is not drawn again.
 set -eu
 unit=$1
 count=$2
@@ -16,7 +17,7 @@ seeded() {
 
 candidates=$(mktemp)
 trap 'rm -f "$candidates" "$candidates".*' EXIT
-python3 "$here/mutate.py" candidates "$@" >"$candidates"
+python3 "$here/mutate.py" candidates "$@" | python3 "$here/mutate.py" fresh "$table" >"$candidates"
 
 case "${KIND:-}" in
   "") control=$((count / 2)) ;;

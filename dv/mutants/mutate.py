@@ -49,6 +49,33 @@ def candidates(files):
                 print(f"{path}\t{number}\t{kind}\t{line.strip()}")
 
 
+def row_line(lines, number, old):
+    """The index of a row's line, found as run_one finds it, or None."""
+    index = int(number) - 1
+    if index < len(lines) and lines[index].strip() == old:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    return matches[0] if len(matches) == 1 else None
+
+
+def fresh(table):
+    """Passes on the candidates whose line no row of the table holds."""
+    drawn = set()
+    if os.path.exists(table):
+        for fields in load(table, []):
+            path, number, old = fields[2], fields[3], fields[6]
+            if not os.path.exists(path):
+                continue
+            with open(path) as handle:
+                index = row_line(handle.readlines(), number, old)
+            if index is not None:
+                drawn.add((path, index + 1))
+    for text in sys.stdin:
+        path, number, _, _ = text.rstrip("\n").split("\t", 3)
+        if (path, int(number)) not in drawn:
+            sys.stdout.write(text)
+
+
 def mutate(code):
     for name, old, new in OPERATORS:
         if old in code:
@@ -121,12 +148,9 @@ def run_one(root, build, row):
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.readlines()
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        matches = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
-            return "dropped", f"{ident} {unit} line gone: {old}"
-        index = matches[0]
+    index = row_line(lines, number, old)
+    if index is None:
+        return "dropped", f"{ident} {unit} line gone: {old}"
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
@@ -189,6 +213,8 @@ if __name__ == "__main__":
     mode = sys.argv[1]
     if mode == "candidates":
         candidates(sys.argv[2:])
+    elif mode == "fresh":
+        fresh(sys.argv[2])
     elif mode == "rows":
         rows(sys.argv[2], sys.argv[3], sys.argv[4])
     elif mode == "run":
