@@ -53,6 +53,6 @@ clean:
 # deliberate one-line faults, each applied to a copy of the design
 MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out
 .PHONY: mutants
-mutants: mutant-equiv-m19 mutant-equiv-video
+mutants: mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
 	mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)
