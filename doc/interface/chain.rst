@@ -402,3 +402,438 @@ lines of ``MAX_WIDTH`` bits, and up to two lines of the shadow bits, which it
 delays by ``r`` lines, in a single-port RAM of 64-pixel words
 (``MAX_WIDTH``/64 words of 384 bits). It reads and writes each word once. At
 the default ``MAX_WIDTH`` the unit holds four such RAMs, 92,160 bits in all.
+
+Denoise blender
+~~~~~~~~~~~~~~~
+
+The denoise blender forms the output video of a model frame. For every pixel
+it computes two candidates from the engine's results before it knows the
+pixel's clean class: a background candidate B, the pixel drawn toward its
+background mean, and a spatial candidate F, the pixel through a 5x5
+edge-preserving filter. Both go into a delay line. When the clean classes
+arrive from the morphology, the unit chooses between the candidates pair by
+pair, mixes them near mask edges, and sends the pixels out as
+``m_axis_video`` once a whole line is ready.
+
+Pixels are processed in pairs (x = 2k and 2k + 1 of one line). Luma is
+decided per pixel and chroma per pair, because the two chroma samples of a
+pair (Cb on the even pixel, Cr on the odd one) share one background mean
+record. The frame width must be even.
+
+Rank-0 distance
+^^^^^^^^^^^^^^^
+
+The unit needs to know whether a pixel lies within five rank-0 standard
+deviations of the rank-0 mean. This is the flag ``near_rank0``, to be added
+to ``egb_result_t`` by the engine, with the formats of `Pixel processing`,
+section Match:
+
+  ``near_rank0`` = 1 when e_0 <= (25 * V_0) << 11
+
+that is (X - M_0)\ :sup:`2` <= 25 * V_0, with the rescaled slot 0 mean and
+variance before the update. A pixel of an initialized pair has
+``near_rank0`` 1, and a padding pixel 0. Until the field exists, the unit
+takes the flag on its own input ``res_denoise_near``, which is valid with
+``res_denoise_valid`` and read only on pixel beats.
+
+Background candidate
+^^^^^^^^^^^^^^^^^^^^
+
+A pixel is eligible for the background blend (``elig``) when it is not
+padding and either ``matched`` or ``near_rank0`` is set. Its target is
+t = ``mu_match`` (Q10.2), which the engine sets to ``mu_rank0`` for a pixel
+that matched nothing. Its trust c (Q0.8, 0 to 256) is
+
+* c = min(2 * ``confidence``, 256) when ``matched`` is set
+* c = 256 when ``matched`` is clear and ``near_rank0`` is set
+* c = 0 otherwise
+
+so a matched component of weight one half or more is trusted fully. With s
+= ``cfg.denoise_strength`` and the strength table S below, the luma weight is
+w = S[s] * c (Q0.16, at most 65,536) and, with x the pixel's ``luma``,
+
+  B_y = min(rne((x << 2) * (65536 - w) + w * t, 18), 1023)
+
+Chroma uses one weight for the pair, wc = S[s] * min(c_even, c_odd). With v
+the pixel's ``chroma`` and m its channel's mean (``cmu_cb`` for an even x,
+``cmu_cr`` for an odd x, Q10.2),
+
+  B_c = min(rne((v << 2) * (65536 - wc) + wc * m, 18), 1023)
+
+The strength table has 16 entries in Q0.8, S[s] = rne(256 * s / 15):
+
+  0, 17, 34, 51, 68, 85, 102, 119, 137, 154, 171, 188, 205, 222, 239, 256
+
+Spatial candidate
+^^^^^^^^^^^^^^^^^
+
+The spatial filter is a sigma filter over the 5x5 window centered on the
+pixel. A window position (x + i, y + j), i and j in -2 to 2, takes part when
+it lies inside the frame, is not padding, and its value differs from the
+center's by at most the threshold TH = 2 * s, in 10-bit code values, with
+both ends included. The center of a pixel that is not padding therefore
+always takes part. Each position has the spatial weight K[j][i]:
+
+::
+
+  1 1 2 1 1
+  1 2 4 2 1
+  2 4 8 4 2
+  1 2 4 2 1
+  1 1 2 1 1
+
+For luma, N is the sum of K over the positions that take part (8 to 52) and
+Sv the sum of K times their ``luma``. The filtered value in Q10.2 and the
+candidate are
+
+  f_y = rne(Sv * R[N], 20)
+
+  F_y = rne((x << 2) * (256 - S[s]) + S[s] * f_y, 10)
+
+with the reciprocal table R[n] = rne(2\ :sup:`22` / n) for n = 8 to 52,
+rounded as an exact rational (R[8] = 524,288, R[52] = 80,660), 20 bits wide,
+and 0 for every other index. Chroma is filtered the same way on the samples
+of its own channel, which are the positions with i in {-2, 0, 2}, so its N
+lies between 8 and 32:
+
+  f_c = rne(Sv * R[N], 20)
+
+  F_c = rne((v << 2) * (256 - S[s]) + S[s] * f_c, 10)
+
+The chroma threshold is TH as well. Every F lies between the smallest and
+the largest value that took part, so it differs from the pixel's own value by
+at most TH. The filter value of a padding pixel is never used.
+
+The tables S, R and the feather table below are written by
+``rtl/gen/gen_denoise_tables.py``.
+
+Clean classes and feathering
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The clean class of each pixel comes from the morphology (``egb_mask_pix_t``).
+A pixel takes the background blend for luma (``bg``) when its class is
+``CLASS_BG`` and it is eligible. The pair takes it for chroma when both its
+pixels do.
+
+The feather count of a pair at (2k, y) is the number of ``CLASS_BG``
+positions in the 4 by 3 window of columns 2k - 1 to 2k + 2 and lines y - 1 to
+y + 1. Positions outside the frame count as background, so the count q lies
+between 0 and 12. The feather weight is f = FE[q] (Q0.8), with FE[q] =
+rne(256 * q / 12):
+
+  0, 21, 43, 64, 85, 107, 128, 149, 171, 192, 213, 235, 256
+
+The output of each pixel of the pair is
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Output
+   * - padding
+     - Y = ``VOID_LUMA`` (64), C = ``VOID_CHROMA`` (512)
+   * - luma, pixel ``bg``
+     - Y = rne(F_y * (256 - f) + B_y * f, 8)
+   * - luma, otherwise
+     - Y = F_y
+   * - chroma, both pixels ``bg``
+     - C = rne(F_c * (256 - f) + B_c * f, 8)
+   * - chroma, otherwise
+     - C = F_c
+
+Every foreground pixel, every shadow pixel and every pixel that is neither
+matched nor within five rank-0 standard deviations therefore takes the
+spatial candidate, whatever its class. A background pixel inside a
+background region (q = 12) takes B, and one next to foreground or shadow is
+mixed toward its own spatial candidate, so no seam shows at the mask edge.
+
+Special pixels and settings
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Padding pixels are sent as video black (64, 512), as the output stage
+  sends them. They take no part in their neighbours' filters, are never
+  eligible, and their class counts in the feather window like any other.
+* A pixel of an initialized pair has ``matched`` 1, ``confidence`` 255 and
+  ``mu_match`` x << 2, so B_y equals its luma. Its chroma means are its own
+  samples, so B_c equals its chroma.
+* A frozen pixel is treated like any other.
+* Strength 0 gives S = 0, w = wc = 0 and the filter threshold 0, so B and F
+  both equal the input and every pixel that is not padding is sent with the
+  Y and C of its input beat unchanged.
+* Strength 15 gives S = 256. A trusted background pixel inside a background
+  region is then sent as its mean, Y = rne(t, 2), and its chroma as
+  rne(m, 2).
+* In mono mode (``cfg.color`` = 0) chroma is neither blended nor filtered.
+  B_c = F_c = v, so every pixel that is not padding is sent with the C of its
+  input beat. Luma is processed as in color mode.
+* Bypass frames never reach the unit. Frames of both parities use the same
+  rules.
+
+On the result beat with ``sof`` set, or on a cut marker that arrives with no
+pixel of its frame before it, the unit copies ``cfg.width``,
+``cfg.height``, ``cfg.color`` and ``cfg.denoise_strength`` from
+``eng_snap[parity]``. The copy holds for the frame, for both the results and
+the classes. The unit does not read ``eng_snap`` on the class side.
+
+Alignment
+^^^^^^^^^
+
+The results of a frame arrive first. The candidates of the pair whose odd
+pixel is n = y * W + 2k + 1 are formed once the result of pixel n + 2W + 2
+has been taken, which is the pair to its lower right two lines down, or of
+pixel n + 2W for the last pair of a line. The candidates of the last two
+lines are formed after the frame's last result from the unit's own line
+buffers, without further input. Each pair's candidates enter the delay line
+in raster order.
+
+The classes arrive later. The pair whose odd pixel is n is combined once the
+class of pixel n + W + 1 has been taken, or of pixel n + W for the last pair
+of a line, and the pairs of the last line after the frame's last class
+(``eof``). A pair is combined with the two candidates at the head of the
+delay line. Both streams are in raster order and carry the same frames, so
+the i-th pair combined in a frame meets the i-th pair of candidates of that
+frame, and its x and line agree with theirs.
+
+The delay line holds ``DELAY_DEPTH`` = 9 * ``MAX_WIDTH`` candidates (34,560).
+The unit lowers ``denoise_res_ready`` only while it is full, or while it
+finishes the previous frame's candidates. With the classes lagging the
+results by L pixels, it holds about L - W candidates, so the results are
+never held for lack of room while L stays below 9 * ``MAX_WIDTH`` + W. The
+chain's lag at 5x5 is at most about 9W + 450 pixels.
+
+Cut frames
+^^^^^^^^^^
+
+A cut frame ends on both inputs with a cut marker (``cut`` set), of which
+only ``parity`` is read. On the results, the unit forms no further
+candidates of the frame, drops the lines it holds, and puts an end marker
+into the delay line after the frame's last candidate. On the classes, it
+drops the class lines it holds, combines no further pair, and removes the
+frame's remaining candidates from the delay line, one per clock, up to and
+including the end marker.
+
+The pixels sent of a cut frame are those of the pairs combined before the
+class marker, so every one has the value that the complete frame would give
+it. When the last of them ends in the middle of a line, that line is
+completed with padding beats (Y = 64, C = 512) to x = W - 1, the last with
+``tlast``, before the first beat of the next frame. A cut frame that ends at
+a line boundary, or before its first pixel, adds nothing.
+
+The class stream of a frame must never run ahead of its result stream: the
+number of classes taken before the class marker is at most the number of
+results taken before the result marker, less W + 1. The shadow classifier's
+output order guarantees this.
+
+Output stream
+^^^^^^^^^^^^^
+
+Every pixel sent gives one beat in raster order, in the format of
+``m_axis_video`` (`Video streams and frames`_, Output stream): Y in bits 9:0,
+C in bits 19:10, bits 23:20 zero, ``tuser`` on pixel (0, 0) and ``tlast``
+on x = W - 1. The unit keeps ``tvalid`` and every other signal stable until
+the beat is taken.
+
+The unit starts an output line only when it holds every beat of it, the
+completion beats of a cut frame included. Once the first beat of a line has
+been sent, every further beat of that line is valid in the clock after the
+previous one was taken, so the line goes out at one pixel per clock whenever
+``m_axis_video_tready`` is high. The output line buffer holds 2 *
+``MAX_WIDTH`` beats, so the next line is formed while one is sent.
+
+``denoise_fc_eof`` pulses for one clock when the last beat of a frame has
+been taken: the ``eof`` beat of a complete frame, or the last beat of a cut
+frame, completion included. A cut frame with no open line pulses it once
+every earlier beat has been taken.
+
+Drain and blanking
+^^^^^^^^^^^^^^^^^^
+
+After a frame's last result the unit forms the last two lines of candidates
+in 2W clocks, and it takes the first result of the next frame once they are
+formed: with the delay line not full, at most 2W + 32 clocks after the last
+result was taken. After a frame's last class it combines the last line in W
+clocks and takes the next frame's first class at most W + 32 clocks after
+the last one. With ``m_axis_video_tready`` held high, the ``eof`` beat is
+taken at most 2W + 64 clocks after the last class, because the last line is
+combined and then sent whole.
+
+The whole chain holds the engine's results at a frame boundary for at most
+the sum of the units' figures: the shadow classifier's W + 32 clocks, the
+morphology's r * W + 400, the blender's result side 2W + 32 and its class
+side W + 32, which holds the morphology's output and, through its line
+buffers, its input. With the frame controller's overhead of about 74 clocks
+per frame this is (4 + r) * W + 570 clocks. Without horizontal blanking, and
+leaving the input FIFO free for the memory latency, the vertical blanking
+that the chain needs is therefore
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - 3x3 morphology
+     - 5x5 morphology
+   * - 64
+     - 14 lines
+     - 15 lines
+   * - 640
+     - 6 lines
+     - 7 lines
+   * - 1920
+     - 6 lines
+     - 7 lines
+   * - 3840
+     - 6 lines
+     - 7 lines
+
+These are bounds taken from the units' specified figures. They are to be
+measured at the top once the chain is connected there.
+
+Idle
+^^^^
+
+``denoise_idle`` is high when the unit holds no result, candidate, class,
+beat or marker of any frame, from its inputs to the output port. It is high
+after reset.
+
+Ports
+^^^^^
+
+The unit is ``egb_denoise`` with parameter ``MAX_WIDTH`` (default
+``egb_pkg::MAX_WIDTH``, 3840). Both input streams follow the valid/ready
+rules of the morphology.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``res_denoise_valid``
+     - in
+     - 1
+     - result beat valid
+   * - ``denoise_res_ready``
+     - out
+     - 1
+     - result beat taken
+   * - ``res_denoise_result``
+     - in
+     - ``egb_result_t``
+     - one beat per pixel in raster order, or a cut marker
+   * - ``res_denoise_near``
+     - in
+     - 1
+     - ``near_rank0`` of the beat, until it is a field of the result
+   * - ``mask_denoise_valid``
+     - in
+     - 1
+     - class beat valid
+   * - ``denoise_mask_ready``
+     - out
+     - 1
+     - class beat taken
+   * - ``mask_denoise_pix``
+     - in
+     - ``egb_mask_pix_t``
+     - one clean class per pixel in raster order, or a cut marker
+   * - ``eng_snap``
+     - in
+     - ``egb_snap_t [1:0]``
+     - the engine's snapshots by frame parity
+   * - ``m_axis_video_tvalid``
+     - out
+     - 1
+     - output beat valid
+   * - ``m_axis_video_tready``
+     - in
+     - 1
+     - output beat taken
+   * - ``m_axis_video_tdata``
+     - out
+     - 24
+     - Y in bits 9:0, C in bits 19:10
+   * - ``m_axis_video_tuser``
+     - out
+     - 1
+     - start of frame
+   * - ``m_axis_video_tlast``
+     - out
+     - 1
+     - end of line
+   * - ``denoise_fc_eof``
+     - out
+     - 1
+     - pulse, the last beat of a frame was taken
+   * - ``denoise_idle``
+     - out
+     - 1
+     - nothing held
+
+Each input must hold exactly ``W`` pixels per line and ``H`` lines per
+complete frame, with ``eol`` on every pixel ``x = W-1`` and ``eof`` on the
+last pixel of the frame. The result fields ``zone_hit``, ``match_rank``,
+``mu_rank0`` and ``fg`` are not used.
+
+Memories
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Memory
+     - Organization
+   * - window lines
+     - ``MAX_WIDTH``/2 words of 252 bits, one per pair column: luma, chroma
+       and padding of the four lines above the incoming one, and B_y, B_c and
+       ``elig`` of the two lines above it. Read once and written once per
+       pair.
+   * - delay line
+     - ``DELAY_DEPTH`` entries of 42 bits (B_y, B_c, F_y, F_c, padding,
+       ``elig``), six to a 256-bit word, 5,760 words. An entry with padding
+       and ``elig`` both set is the end marker of a cut frame.
+   * - class lines
+     - ``MAX_WIDTH``/64 words of 128 bits, the background bits of the two
+       lines above the incoming one
+   * - output lines
+     - 2 * ceil(``MAX_WIDTH``/11) + 4 words (704) of eleven 23-bit beats (Y,
+       C, ``tuser``, ``tlast`` and end of frame). Every line starts a new
+       word, so the last word of a line can be partly filled.
+
+Targets
+^^^^^^^
+
+The blend is chosen for the requirements' three figures, which are checked at
+the top once the unit is connected:
+
+* Noise on converged background. At strength 15 a matched pixel of a
+  converged background has ``confidence`` 255, so c = 256, w = 65,536 and
+  q = 12, and it is sent as rne(``mu_match``, 2). The mean before the
+  update is an exponential average of earlier samples only, whose noise
+  power is alpha / (2 - alpha) of the input's, -18.0 dB at alpha = 1/32. The
+  rounding to 10 bits adds 1/12 LSB\ :sup:`2`, which keeps the figure within
+  1.5 dB for an input noise of at least 4 LSB rms. A pixel that the engine
+  leaves unmatched but that lies within five standard deviations takes the
+  rank-0 mean with full trust, so the tails of the noise are averaged as
+  well.
+* A thin object. A strap four pixels wide that the 5x5 opening removes from
+  the mask is background by class but matched to no background component
+  and far from the rank-0 mean, so it takes the spatial candidate. Each of
+  its pixels is sent within TH = 2s (30 at strength 15) of its input luma,
+  because the filter leaves out every neighbour beyond TH, the background
+  at 500 included. Once the engine has learned the strap as a component of
+  its own, a matched strap pixel is drawn toward that component's mean,
+  which is the strap's own luma.
+* Shadows. A shadow pixel always takes the spatial candidate, so it is sent
+  within TH of its input and is never drawn to the unshadowed mean.
