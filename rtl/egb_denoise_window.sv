@@ -1,0 +1,880 @@
+module egb_denoise_window
+  import egb_pkg::*;
+  import egb_denoise_pkg::*;
+#(
+    // the integration name of the parameter matches the package constant it defaults to
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned DELAY_DEPTH = 9 * MAX_WIDTH,
+    localparam int unsigned DELAY_COUNT_W = $clog2(DELAY_DEPTH + 1)
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 res_denoise_valid,
+    output logic                                 denoise_res_ready,
+    // position, zone and class fields are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  egb_result_t                          res_denoise_result,
+    input  logic                                 res_denoise_near,
+    input  egb_snap_t         [             1:0] eng_snap,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic              [DELAY_COUNT_W-1:0] delay_count,
+    output logic                                 window_delay_valid,
+    output egb_denoise_cand_t                    window_delay_cand,
+    output logic              [      COORD_W-1:0] window_delay_x,
+    output logic              [      COORD_W-1:0] window_delay_line,
+    output logic                                 window_idle
+);
+
+  localparam int unsigned RAM_DEPTH = (MAX_WIDTH + 1) / 2;
+  localparam int unsigned ADDR_W = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
+  localparam int unsigned WORD_W = $bits(egb_denoise_word_t);
+  localparam int unsigned BG_STAGES = 8;
+  localparam int unsigned FILTER_STAGES = 14;
+  localparam int unsigned PENDING_W = 6;
+  localparam int unsigned RNE_W = VALUE_SUM_W + RECIP_W;
+  localparam egb_denoise_sample_t OUTSIDE = '{pad: 1'b1, default: '0};
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_FRAME,
+    ST_DRAIN,
+    ST_FLUSH
+  } state_e;
+
+  // one pixel of the incoming pair, as the background candidate needs it
+  typedef struct packed {
+    logic             pad;
+    logic             matched;
+    logic             near_rank0;
+    logic [7:0]       confidence;
+    logic [MU_W-1:0]  target;
+    logic [MU_W-1:0]  chroma_mean;
+    logic [PIX_W-1:0] luma;
+    logic [PIX_W-1:0] chroma;
+  } pixel_t;
+
+  // window column: five rows of a pair column and the background of its center row
+  typedef struct packed {
+    egb_denoise_sample_t [4:0][1:0] rows;
+    egb_denoise_bg_t [1:0]          bg;
+  } column_t;
+
+  // pair of centers handed to the filter
+  typedef struct packed {
+    logic               cut;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] line;
+    column_t [2:0]      cols;
+  } pair_job_t;
+
+  // one pixel through the filter stages
+  typedef struct packed {
+    logic               cut;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] line;
+    logic               pad;
+    egb_denoise_bg_t    bg;
+    logic [PIX_W-1:0]   luma;
+    logic [PIX_W-1:0]   chroma;
+  } center_t;
+
+  // background lane of the write path
+  typedef struct packed {
+    logic                  write;
+    logic [ADDR_W-1:0]     addr;
+    egb_denoise_word_t     word;
+    pixel_t [1:0]          pix;
+  } bg_step_t;
+
+  localparam column_t COLUMN_OUTSIDE = column_t'({{10{OUTSIDE}}, 42'd0});
+
+  // frame settings
+  logic [COORD_W-1:0] last_col_q;
+  logic [COORD_W-1:0] last_line_q;
+  logic color_q;
+  logic [Q8_W-1:0] strength_q;
+  logic [Q8_W-1:0] strength_inv_q;
+  logic [THRESH_W-1:0] thresh_q;
+  logic [Q8_W-1:0] strength_rom;
+  logic [STRENGTH_W-1:0] strength_index;
+
+  // issue
+  state_e state_q;
+  state_e state_d;
+  logic even_valid_q;
+  pixel_t even_q;
+  pixel_t pixel_in;
+  logic [COORD_W-1:0] col_q;
+  logic [COORD_W-1:0] line_q;
+  logic [3:0] line_ge_q;
+  logic drain_second_q;
+  logic gap_q;
+  logic [PENDING_W-1:0] pending_q;
+  logic credit;
+  logic pipe_empty_q;
+  logic frame_ok;
+  logic in_even;
+  logic in_odd_ok;
+  logic take_even;
+  logic issue_pixel;
+  logic issue_cut;
+  logic issue_drain;
+  logic issue_flush;
+  logic issue_step;
+  logic emit;
+  logic row_end;
+  logic reader_reset;
+  column_t column_new;
+  column_t column_left_q;
+  column_t column_right_q;
+  egb_denoise_word_t word_head;
+  egb_denoise_word_t word_back;
+
+  // line buffer reads
+  logic [ADDR_W-1:0] rd_word_q;
+  logic rd_inflight_q;
+  logic rd_req;
+  logic [1:0] queue_count_q;
+  logic queue_pop;
+  logic queue_push;
+  egb_denoise_word_t queue_q[2];
+  logic ram_req;
+  logic ram_write;
+  logic [ADDR_W-1:0] ram_addr;
+  logic [WORD_W-1:0] ram_rdata;
+
+  // background lanes
+  logic [BG_STAGES:1] bg_valid_q;
+  bg_step_t bg_step_q[BG_STAGES];
+  logic [1:0][Q8_W-1:0] trust2_q;
+  logic [1:0] elig2_q;
+  logic [1:0][Q16_W-1:0] weight3_q;
+  logic [Q8_W-1:0] trust_min3_q;
+  logic [1:0] elig3_q;
+  logic [1:0][Q16_W-1:0] weight4_q;
+  logic [1:0][Q16_W-1:0] weight_inv4_q;
+  logic [Q16_W-1:0] chroma_weight4_q;
+  logic [1:0] elig4_q;
+  logic [1:0][PIX_W+Q16_W+1:0] luma_own5_q;
+  logic [1:0][PIX_W+Q16_W+1:0] luma_mean5_q;
+  logic [Q16_W-1:0] chroma_weight5_q;
+  logic [Q16_W-1:0] chroma_weight_inv5_q;
+  logic [1:0] elig5_q;
+  logic [1:0][PIX_W+Q16_W+2:0] luma_sum6_q;
+  logic [1:0][PIX_W+Q16_W+1:0] chroma_own6_q;
+  logic [1:0][PIX_W+Q16_W+1:0] chroma_mean6_q;
+  logic [1:0] elig6_q;
+  logic [1:0][PIX_W:0] luma_bg7_q;
+  logic [1:0][PIX_W+Q16_W+2:0] chroma_sum7_q;
+  logic [1:0] elig7_q;
+  logic [1:0][PIX_W:0] luma_bg8_q;
+  logic [1:0][PIX_W:0] chroma_bg8_q;
+  logic [1:0] elig8_q;
+  egb_denoise_bg_t [1:0] bg_new;
+  logic wr_valid_q;
+  logic [ADDR_W-1:0] wr_addr_q;
+  egb_denoise_word_t wr_word_q;
+
+  // filter
+  logic job_valid_q;
+  logic job_phase_q;
+  pair_job_t job_q;
+  pair_job_t job_d;
+  logic [FILTER_STAGES:1] valid_q;
+  center_t center_q[FILTER_STAGES];
+  egb_denoise_sample_t [WIN-1:0][WIN-1:0] win1_q;
+  egb_denoise_sample_t [WIN-1:0][WIN-1:0] win_pick;
+  logic [WIN_POS-1:0][DIFF_W-1:0] luma_diff2_q;
+  logic [CHROMA_POS-1:0][DIFF_W-1:0] chroma_diff2_q;
+  logic signed [DIFF_W-1:0] thresh_pos;
+  logic signed [DIFF_W-1:0] thresh_neg;
+  logic [WIN_POS-1:0][PIX_W-1:0] luma_value2_q;
+  logic [CHROMA_POS-1:0][PIX_W-1:0] chroma_value2_q;
+  logic [WIN_POS-1:0] luma_pad2_q;
+  logic [CHROMA_POS-1:0] chroma_pad2_q;
+  logic [WIN_POS-1:0][VALUE_SUM_W-1:0] luma_term3_q;
+  logic [WIN_POS-1:0][TAP_SUM_W-1:0] luma_tap3_q;
+  logic [CHROMA_POS-1:0][VALUE_SUM_W-1:0] chroma_term3_q;
+  logic [CHROMA_POS-1:0][TAP_SUM_W-1:0] chroma_tap3_q;
+  logic [12:0][VALUE_SUM_W-1:0] luma_term4_q;
+  logic [12:0][TAP_SUM_W-1:0] luma_tap4_q;
+  logic [7:0][VALUE_SUM_W-1:0] chroma_term4_q;
+  logic [7:0][TAP_SUM_W-1:0] chroma_tap4_q;
+  logic [6:0][VALUE_SUM_W-1:0] luma_term5_q;
+  logic [6:0][TAP_SUM_W-1:0] luma_tap5_q;
+  logic [3:0][VALUE_SUM_W-1:0] chroma_term5_q;
+  logic [3:0][TAP_SUM_W-1:0] chroma_tap5_q;
+  logic [3:0][VALUE_SUM_W-1:0] luma_term6_q;
+  logic [3:0][TAP_SUM_W-1:0] luma_tap6_q;
+  logic [1:0][VALUE_SUM_W-1:0] chroma_term6_q;
+  logic [1:0][TAP_SUM_W-1:0] chroma_tap6_q;
+  logic [1:0][VALUE_SUM_W-1:0] luma_term7_q;
+  logic [1:0][TAP_SUM_W-1:0] luma_tap7_q;
+  logic [VALUE_SUM_W-1:0] chroma_term7_q;
+  logic [TAP_SUM_W-1:0] chroma_tap7_q;
+  logic [VALUE_SUM_W-1:0] luma_sum8_q;
+  logic [TAP_SUM_W-1:0] luma_taps8_q;
+  logic [VALUE_SUM_W-1:0] chroma_sum8_q;
+  logic [TAP_SUM_W-1:0] chroma_taps8_q;
+  logic [RECIP_W-1:0] luma_recip;
+  logic [RECIP_W-1:0] chroma_recip;
+  logic [VALUE_SUM_W-1:0] luma_sum9_q;
+  logic [RECIP_W-1:0] luma_recip9_q;
+  logic [VALUE_SUM_W-1:0] chroma_sum9_q;
+  logic [RECIP_W-1:0] chroma_recip9_q;
+  logic [VALUE_SUM_W+RECIP_W-1:0] luma_product10_q;
+  logic [VALUE_SUM_W+RECIP_W-1:0] chroma_product10_q;
+  logic [FILT_W-1:0] luma_filt11_q;
+  logic [FILT_W-1:0] chroma_filt11_q;
+  logic [FILT_W+Q8_W-1:0] luma_own12_q;
+  logic [FILT_W+Q8_W-1:0] luma_filt12_q;
+  logic [FILT_W+Q8_W-1:0] chroma_own12_q;
+  logic [FILT_W+Q8_W-1:0] chroma_filt12_q;
+  logic [FILT_W+Q8_W:0] luma_sum13_q;
+  logic [FILT_W+Q8_W:0] chroma_sum13_q;
+  logic [PIX_W-1:0] luma_f14_q;
+  logic [PIX_W-1:0] chroma_f14_q;
+
+  // the parts of a result that the unit uses
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pixel_t pixel_of(input egb_result_t result, input logic near_rank0);
+    pixel_t pixel;
+    pixel.pad = result.pad;
+    pixel.matched = result.matched;
+    pixel.near_rank0 = near_rank0;
+    pixel.confidence = result.confidence;
+    pixel.target = result.mu_match;
+    pixel.chroma_mean = result.x[0] ? result.cmu_cr : result.cmu_cb;
+    pixel.luma = result.luma;
+    pixel.chroma = result.chroma;
+    return pixel;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // round half to even of a value narrowed by shift bits
+  function automatic logic [RNE_W-1:0] rne(input logic [RNE_W-1:0] value, input int unsigned shift);
+    logic [RNE_W-1:0] quotient;
+    logic [RNE_W-1:0] rest;
+    logic [RNE_W-1:0] half;
+    quotient = value >> shift;
+    rest = value & ((RNE_W'(1) << shift) - 1'b1);
+    half = RNE_W'(1) << (shift - 1);
+    if ((rest > half) || ((rest == half) && quotient[0])) begin
+      quotient = quotient + 1'b1;
+    end
+    return quotient;
+  endfunction
+
+  // frame settings
+  assign strength_index = eng_snap[res_denoise_result.parity].cfg.denoise_strength;
+
+  egb_denoise_rom_strength u_strength (
+      .rom_index(strength_index),
+      .rom_value(strength_rom)
+  );
+
+  assign frame_ok = (state_q == ST_IDLE) && pipe_empty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_col_q <= COORD_W'(MIN_WIDTH / 2 - 1);
+      last_line_q <= COORD_W'(MIN_HEIGHT - 1);
+      color_q <= 1'b0;
+      strength_q <= '0;
+      strength_inv_q <= Q8_ONE;
+      thresh_q <= '0;
+    end else if (res_denoise_valid && denoise_res_ready && frame_ok) begin
+      last_col_q <= (eng_snap[res_denoise_result.parity].cfg.width >> 1) - 1'b1;
+      last_line_q <= eng_snap[res_denoise_result.parity].cfg.height - 1'b1;
+      color_q <= eng_snap[res_denoise_result.parity].cfg.color;
+      strength_q <= strength_rom;
+      strength_inv_q <= Q8_ONE - strength_rom;
+      thresh_q <= {strength_index, 1'b0};
+    end
+  end
+
+  // issue
+  assign credit = (32'(delay_count) + 32'(pending_q) + 2) <= DELAY_DEPTH;
+  assign row_end = (col_q == last_col_q);
+  assign in_even = !res_denoise_result.x[0];
+  assign in_odd_ok = credit && !gap_q && (queue_count_q != '0) && even_valid_q
+      && (state_q == ST_FRAME);
+
+  always_comb begin
+    denoise_res_ready = 1'b0;
+    if (res_denoise_result.cut) begin
+      denoise_res_ready = credit && !gap_q && ((state_q == ST_FRAME) || frame_ok);
+    end else if (in_even) begin
+      denoise_res_ready = !even_valid_q && ((state_q == ST_FRAME) || frame_ok);
+    end else begin
+      denoise_res_ready = in_odd_ok;
+    end
+  end
+
+  assign take_even = res_denoise_valid && denoise_res_ready && !res_denoise_result.cut && in_even;
+  assign issue_pixel = res_denoise_valid && denoise_res_ready && !res_denoise_result.cut && !in_even;
+  assign issue_cut = res_denoise_valid && denoise_res_ready && res_denoise_result.cut;
+  assign issue_drain = (state_q == ST_DRAIN) && credit && !gap_q && (queue_count_q != '0);
+  assign issue_flush = (state_q == ST_FLUSH) && credit && !gap_q;
+  assign issue_step = issue_pixel || issue_drain;
+  assign reader_reset = issue_flush || issue_cut;
+  assign emit = issue_flush || (issue_step && ((col_q != '0) ? line_ge_q[1] : line_ge_q[2]));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (take_even) begin
+          state_d = ST_FRAME;
+        end
+      end
+      ST_FRAME: begin
+        if (issue_cut) begin
+          state_d = ST_IDLE;
+        end else if (issue_pixel && row_end && (line_q == last_line_q)) begin
+          state_d = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (issue_drain && row_end && drain_second_q) begin
+          state_d = ST_FLUSH;
+        end
+      end
+      ST_FLUSH: begin
+        if (issue_flush) begin
+          state_d = ST_IDLE;
+        end
+      end
+      default: state_d = ST_IDLE;
+    endcase
+  end
+
+  assign pixel_in = pixel_of(res_denoise_result, res_denoise_near);
+
+  always_ff @(posedge clk) begin
+    if (take_even) begin
+      even_q <= pixel_in;
+    end
+  end
+
+  // new column, rows above the frame and the drain rows read as padding
+  assign word_head = queue_q[0];
+
+  always_comb begin
+    column_new = '0;
+    for (int row = 0; row < 4; row++) begin
+      for (int side = 0; side < 2; side++) begin
+        column_new.rows[row][side] = line_ge_q[3-row] ? word_head.rows[row][side] : OUTSIDE;
+      end
+    end
+    column_new.bg = word_head.bg[0];
+    if (issue_pixel) begin
+      column_new.rows[4][0] = '{pad: even_q.pad, luma: even_q.luma, chroma: even_q.chroma};
+      column_new.rows[4][1] = '{pad: pixel_in.pad, luma: pixel_in.luma, chroma: pixel_in.chroma};
+    end else begin
+      column_new.rows[4] = {OUTSIDE, OUTSIDE};
+    end
+    word_back.rows = column_new.rows[4:1];
+    word_back.bg = '0;
+    word_back.bg[0] = word_head.bg[1];
+  end
+
+  always_comb begin
+    job_d = '0;
+    if (issue_cut) begin
+      job_d.cut = 1'b1;
+    end else if (issue_flush || (col_q == '0)) begin
+      job_d.x = {last_col_q[COORD_W-2:0], 1'b0};
+      job_d.line = line_q - COORD_W'(3);
+      job_d.cols = {column_left_q, column_right_q, COLUMN_OUTSIDE};
+    end else begin
+      job_d.x = {col_q[COORD_W-2:0] - 1'b1, 1'b0};
+      job_d.line = line_q - COORD_W'(2);
+      job_d.cols = {column_left_q, column_right_q, column_new};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      even_valid_q <= 1'b0;
+      col_q <= '0;
+      line_q <= '0;
+      line_ge_q <= '0;
+      drain_second_q <= 1'b0;
+      gap_q <= 1'b0;
+      pending_q <= '0;
+    end else begin
+      state_q <= state_d;
+      gap_q <= issue_step || issue_cut || issue_flush;
+      if (take_even) begin
+        even_valid_q <= 1'b1;
+      end else if (issue_pixel || issue_cut) begin
+        even_valid_q <= 1'b0;
+      end
+      if (reader_reset) begin
+        col_q <= '0;
+        line_q <= '0;
+        line_ge_q <= '0;
+        drain_second_q <= 1'b0;
+      end else if (issue_step) begin
+        col_q <= row_end ? '0 : col_q + 1'b1;
+        if (row_end) begin
+          line_q <= line_q + 1'b1;
+          line_ge_q <= {line_ge_q[2:0], 1'b1};
+          drain_second_q <= (state_q == ST_DRAIN);
+        end
+      end
+      pending_q <= pending_q + (emit ? PENDING_W'(2) : '0) + PENDING_W'(issue_cut)
+          - PENDING_W'(window_delay_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_step) begin
+      column_left_q  <= (col_q == '0) ? COLUMN_OUTSIDE : column_right_q;
+      column_right_q <= column_new;
+    end
+  end
+
+  // line buffer reads, writes take the port first
+  assign rd_req = !wr_valid_q && !reader_reset
+      && ((queue_count_q == 2'd0) || ((queue_count_q == 2'd1) && !rd_inflight_q));
+  assign queue_pop = issue_step;
+  assign queue_push = rd_inflight_q && !reader_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_word_q <= '0;
+      rd_inflight_q <= 1'b0;
+      queue_count_q <= '0;
+    end else begin
+      rd_inflight_q <= rd_req;
+      if (reader_reset) begin
+        rd_word_q <= '0;
+        queue_count_q <= '0;
+      end else begin
+        if (rd_req) begin
+          rd_word_q <= (COORD_W'(rd_word_q) >= last_col_q) ? '0 : rd_word_q + 1'b1;
+        end
+        queue_count_q <= queue_count_q - 2'(queue_pop) + 2'(queue_push);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      queue_q[0] <= queue_q[1];
+    end
+    if (queue_push) begin
+      if ((queue_count_q == 2'd0) || ((queue_count_q == 2'd1) && queue_pop)) begin
+        queue_q[0] <= ram_rdata;
+      end else begin
+        queue_q[1] <= ram_rdata;
+      end
+    end
+  end
+
+  assign ram_req = wr_valid_q || rd_req;
+  assign ram_write = wr_valid_q;
+  assign ram_addr = wr_valid_q ? wr_addr_q : rd_word_q;
+
+  egb_ram_1p #(
+      .WIDTH(WORD_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_lines (
+      .clk  (clk),
+      .req  (ram_req),
+      .write(ram_write),
+      .addr (ram_addr),
+      .wdata(wr_word_q),
+      .rdata(ram_rdata)
+  );
+
+  // background lanes, both pixels of the pair side by side
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bg_valid_q <= '0;
+      wr_valid_q <= 1'b0;
+    end else begin
+      bg_valid_q <= {bg_valid_q[BG_STAGES-1:1], issue_step};
+      wr_valid_q <= bg_valid_q[BG_STAGES];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_step) begin
+      bg_step_q[0].write <= 1'b1;
+      bg_step_q[0].addr <= ADDR_W'(col_q);
+      bg_step_q[0].word <= word_back;
+      bg_step_q[0].pix <= '0;
+      if (issue_pixel) begin
+        bg_step_q[0].pix <= {pixel_in, even_q};
+      end
+    end
+    for (int stage = 1; stage < BG_STAGES; stage++) begin
+      if (bg_valid_q[stage]) begin
+        bg_step_q[stage] <= bg_step_q[stage-1];
+      end
+    end
+  end
+
+  // stage 1: trust of each pixel
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[1]) begin
+      for (int side = 0; side < 2; side++) begin
+        elig2_q[side] <= !bg_step_q[0].pix[side].pad
+            && (bg_step_q[0].pix[side].matched || bg_step_q[0].pix[side].near_rank0);
+        if (bg_step_q[0].pix[side].matched) begin
+          trust2_q[side] <= bg_step_q[0].pix[side].confidence[7] ? Q8_ONE
+              : {bg_step_q[0].pix[side].confidence, 1'b0};
+        end else begin
+          trust2_q[side] <= bg_step_q[0].pix[side].near_rank0 ? Q8_ONE : '0;
+        end
+      end
+    end
+  end
+
+  // stage 2: luma weights, lower trust of the pair
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[2]) begin
+      elig3_q <= elig2_q;
+      for (int side = 0; side < 2; side++) begin
+        weight3_q[side] <= Q16_W'(strength_q * trust2_q[side]);
+      end
+      trust_min3_q <= (trust2_q[1] < trust2_q[0]) ? trust2_q[1] : trust2_q[0];
+    end
+  end
+
+  // stage 3: complements, chroma weight
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[3]) begin
+      elig4_q <= elig3_q;
+      weight4_q <= weight3_q;
+      for (int side = 0; side < 2; side++) begin
+        weight_inv4_q[side] <= Q16_ONE - weight3_q[side];
+      end
+      chroma_weight4_q <= color_q ? Q16_W'(strength_q * trust_min3_q) : '0;
+    end
+  end
+
+  // stage 4: luma products, chroma complement
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[4]) begin
+      elig5_q <= elig4_q;
+      for (int side = 0; side < 2; side++) begin
+        luma_own5_q[side] <= {bg_step_q[3].pix[side].luma, 2'b00} * weight_inv4_q[side];
+        luma_mean5_q[side] <= bg_step_q[3].pix[side].target * weight4_q[side];
+      end
+      chroma_weight5_q <= chroma_weight4_q;
+      chroma_weight_inv5_q <= Q16_ONE - chroma_weight4_q;
+    end
+  end
+
+  // stage 5: luma sums, chroma products
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[5]) begin
+      elig6_q <= elig5_q;
+      for (int side = 0; side < 2; side++) begin
+        luma_sum6_q[side] <= luma_own5_q[side] + luma_mean5_q[side];
+        chroma_own6_q[side] <= {bg_step_q[4].pix[side].chroma, 2'b00} * chroma_weight_inv5_q;
+        chroma_mean6_q[side] <= bg_step_q[4].pix[side].chroma_mean * chroma_weight5_q;
+      end
+    end
+  end
+
+  // stage 6: luma rounding, chroma sums
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[6]) begin
+      elig7_q <= elig6_q;
+      for (int side = 0; side < 2; side++) begin
+        luma_bg7_q[side] <= (PIX_W + 1)'(rne(RNE_W'(luma_sum6_q[side]), 18));
+        chroma_sum7_q[side] <= chroma_own6_q[side] + chroma_mean6_q[side];
+      end
+    end
+  end
+
+  // stage 7: chroma rounding
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[7]) begin
+      elig8_q <= elig7_q;
+      luma_bg8_q <= luma_bg7_q;
+      for (int side = 0; side < 2; side++) begin
+        chroma_bg8_q[side] <= (PIX_W + 1)'(rne(RNE_W'(chroma_sum7_q[side]), 18));
+      end
+    end
+  end
+
+  // stage 8: saturation and the line buffer write
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      bg_new[side].elig = elig8_q[side];
+      bg_new[side].luma = luma_bg8_q[side][PIX_W] ? PIX_MAX : luma_bg8_q[side][PIX_W-1:0];
+      bg_new[side].chroma = chroma_bg8_q[side][PIX_W] ? PIX_MAX : chroma_bg8_q[side][PIX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bg_valid_q[BG_STAGES]) begin
+      wr_addr_q <= bg_step_q[BG_STAGES-1].addr;
+      wr_word_q <= bg_step_q[BG_STAGES-1].word;
+      wr_word_q.bg[1] <= bg_new;
+    end
+  end
+
+  // pair of centers to two pixels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q <= 1'b0;
+      job_phase_q <= 1'b0;
+    end else if (emit || issue_cut) begin
+      job_valid_q <= 1'b1;
+      job_phase_q <= 1'b0;
+    end else if (job_valid_q) begin
+      job_valid_q <= !job_phase_q && !job_q.cut;
+      job_phase_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit || issue_cut) begin
+      job_q <= job_d;
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < WIN; row++) begin
+      for (int col = 0; col < WIN; col++) begin
+        win_pick[row][col] = job_q.cols[2-((col+job_phase_q)>>1)].rows[row][(col+job_phase_q)&1];
+      end
+    end
+  end
+
+  // filter stage 1: window of one pixel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      pipe_empty_q <= 1'b1;
+    end else begin
+      valid_q <= {valid_q[FILTER_STAGES-1:1], job_valid_q};
+      pipe_empty_q <= (valid_q[FILTER_STAGES-1:1] == '0) && !job_valid_q && (bg_valid_q == '0)
+          && !(emit || issue_cut || issue_step);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_valid_q) begin
+      win1_q <= win_pick;
+      center_q[0].cut <= job_q.cut;
+      center_q[0].x <= job_q.x + COORD_W'(job_phase_q);
+      center_q[0].line <= job_q.line;
+      center_q[0].pad <= win_pick[2][2].pad;
+      center_q[0].luma <= win_pick[2][2].luma;
+      center_q[0].chroma <= win_pick[2][2].chroma;
+      center_q[0].bg <= job_q.cols[1].bg[job_phase_q];
+    end
+    for (int stage = 1; stage < FILTER_STAGES; stage++) begin
+      if (valid_q[stage]) begin
+        center_q[stage] <= center_q[stage-1];
+      end
+    end
+  end
+
+  // stage 2: differences to the center
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int row = 0; row < WIN; row++) begin
+        for (int col = 0; col < WIN; col++) begin
+          luma_diff2_q[row*WIN+col] <= DIFF_W'(win1_q[row][col].luma) - DIFF_W'(win1_q[2][2].luma);
+          luma_value2_q[row*WIN+col] <= win1_q[row][col].luma;
+          luma_pad2_q[row*WIN+col] <= win1_q[row][col].pad;
+        end
+        for (int col = 0; col < 3; col++) begin
+          chroma_diff2_q[row*3+col] <= DIFF_W'(win1_q[row][2*col].chroma)
+              - DIFF_W'(win1_q[2][2].chroma);
+          chroma_value2_q[row*3+col] <= win1_q[row][2*col].chroma;
+          chroma_pad2_q[row*3+col] <= win1_q[row][2*col].pad;
+        end
+      end
+    end
+  end
+
+  // stage 3: threshold, weighted terms
+  assign thresh_pos = $signed(DIFF_W'(thresh_q));
+  assign thresh_neg = -$signed(DIFF_W'(thresh_q));
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int row = 0; row < WIN; row++) begin
+        for (int col = 0; col < WIN; col++) begin
+          if (!luma_pad2_q[row*WIN+col] && ($signed(luma_diff2_q[row*WIN+col]) <= thresh_pos)
+              && ($signed(luma_diff2_q[row*WIN+col]) >= thresh_neg)) begin
+            luma_term3_q[row*WIN+col] <= VALUE_SUM_W'(luma_value2_q[row*WIN+col]) << TAP_SHIFT[row][col];
+            luma_tap3_q[row*WIN+col] <= TAP_SUM_W'(1) << TAP_SHIFT[row][col];
+          end else begin
+            luma_term3_q[row*WIN+col] <= '0;
+            luma_tap3_q[row*WIN+col] <= '0;
+          end
+        end
+        for (int col = 0; col < 3; col++) begin
+          if (!chroma_pad2_q[row*3+col] && ($signed(chroma_diff2_q[row*3+col]) <= thresh_pos)
+              && ($signed(chroma_diff2_q[row*3+col]) >= thresh_neg)) begin
+            chroma_term3_q[row*3+col] <= VALUE_SUM_W'(chroma_value2_q[row*3+col])
+                << TAP_SHIFT[row][2*col];
+            chroma_tap3_q[row*3+col] <= TAP_SUM_W'(1) << TAP_SHIFT[row][2*col];
+          end else begin
+            chroma_term3_q[row*3+col] <= '0;
+            chroma_tap3_q[row*3+col] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // stages 4 to 8: sums of terms and weights
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      for (int i = 0; i < 12; i++) begin
+        luma_term4_q[i] <= luma_term3_q[2*i] + luma_term3_q[2*i+1];
+        luma_tap4_q[i]  <= luma_tap3_q[2*i] + luma_tap3_q[2*i+1];
+      end
+      luma_term4_q[12] <= luma_term3_q[24];
+      luma_tap4_q[12]  <= luma_tap3_q[24];
+      for (int i = 0; i < 7; i++) begin
+        chroma_term4_q[i] <= chroma_term3_q[2*i] + chroma_term3_q[2*i+1];
+        chroma_tap4_q[i]  <= chroma_tap3_q[2*i] + chroma_tap3_q[2*i+1];
+      end
+      chroma_term4_q[7] <= chroma_term3_q[14];
+      chroma_tap4_q[7]  <= chroma_tap3_q[14];
+    end
+    if (valid_q[4]) begin
+      for (int i = 0; i < 6; i++) begin
+        luma_term5_q[i] <= luma_term4_q[2*i] + luma_term4_q[2*i+1];
+        luma_tap5_q[i]  <= luma_tap4_q[2*i] + luma_tap4_q[2*i+1];
+      end
+      luma_term5_q[6] <= luma_term4_q[12];
+      luma_tap5_q[6]  <= luma_tap4_q[12];
+      for (int i = 0; i < 4; i++) begin
+        chroma_term5_q[i] <= chroma_term4_q[2*i] + chroma_term4_q[2*i+1];
+        chroma_tap5_q[i]  <= chroma_tap4_q[2*i] + chroma_tap4_q[2*i+1];
+      end
+    end
+    if (valid_q[5]) begin
+      for (int i = 0; i < 3; i++) begin
+        luma_term6_q[i] <= luma_term5_q[2*i] + luma_term5_q[2*i+1];
+        luma_tap6_q[i]  <= luma_tap5_q[2*i] + luma_tap5_q[2*i+1];
+      end
+      luma_term6_q[3] <= luma_term5_q[6];
+      luma_tap6_q[3]  <= luma_tap5_q[6];
+      for (int i = 0; i < 2; i++) begin
+        chroma_term6_q[i] <= chroma_term5_q[2*i] + chroma_term5_q[2*i+1];
+        chroma_tap6_q[i]  <= chroma_tap5_q[2*i] + chroma_tap5_q[2*i+1];
+      end
+    end
+    if (valid_q[6]) begin
+      for (int i = 0; i < 2; i++) begin
+        luma_term7_q[i] <= luma_term6_q[2*i] + luma_term6_q[2*i+1];
+        luma_tap7_q[i]  <= luma_tap6_q[2*i] + luma_tap6_q[2*i+1];
+      end
+      chroma_term7_q <= chroma_term6_q[0] + chroma_term6_q[1];
+      chroma_tap7_q  <= chroma_tap6_q[0] + chroma_tap6_q[1];
+    end
+    if (valid_q[7]) begin
+      luma_sum8_q <= luma_term7_q[0] + luma_term7_q[1];
+      luma_taps8_q <= luma_tap7_q[0] + luma_tap7_q[1];
+      chroma_sum8_q <= chroma_term7_q;
+      chroma_taps8_q <= chroma_tap7_q;
+    end
+  end
+
+  // stage 9: reciprocal of the weight sum
+  egb_denoise_rom_recip u_luma_recip (
+      .rom_index(luma_taps8_q),
+      .rom_value(luma_recip)
+  );
+
+  egb_denoise_rom_recip u_chroma_recip (
+      .rom_index(chroma_taps8_q),
+      .rom_value(chroma_recip)
+  );
+
+  always_ff @(posedge clk) begin
+    if (valid_q[8]) begin
+      luma_sum9_q <= luma_sum8_q;
+      luma_recip9_q <= luma_recip;
+      chroma_sum9_q <= chroma_sum8_q;
+      chroma_recip9_q <= chroma_recip;
+    end
+  end
+
+  // stage 10: weighted mean
+  always_ff @(posedge clk) begin
+    if (valid_q[9]) begin
+      luma_product10_q <= luma_sum9_q * luma_recip9_q;
+      chroma_product10_q <= chroma_sum9_q * chroma_recip9_q;
+    end
+  end
+
+  // stage 11: mean rounded to Q10.2
+  always_ff @(posedge clk) begin
+    if (valid_q[10]) begin
+      luma_filt11_q <= FILT_W'(rne(luma_product10_q, RECIP_SHIFT));
+      chroma_filt11_q <= FILT_W'(rne(chroma_product10_q, RECIP_SHIFT));
+    end
+  end
+
+  // stage 12: strength products
+  always_ff @(posedge clk) begin
+    if (valid_q[11]) begin
+      luma_own12_q <= {center_q[10].luma, 2'b00} * strength_inv_q;
+      luma_filt12_q <= luma_filt11_q * strength_q;
+      if (color_q) begin
+        chroma_own12_q  <= {center_q[10].chroma, 2'b00} * strength_inv_q;
+        chroma_filt12_q <= chroma_filt11_q * strength_q;
+      end else begin
+        chroma_own12_q  <= {center_q[10].chroma, 2'b00} * Q8_ONE;
+        chroma_filt12_q <= '0;
+      end
+    end
+  end
+
+  // stage 13: sums
+  always_ff @(posedge clk) begin
+    if (valid_q[12]) begin
+      luma_sum13_q   <= luma_own12_q + luma_filt12_q;
+      chroma_sum13_q <= chroma_own12_q + chroma_filt12_q;
+    end
+  end
+
+  // stage 14: spatial candidate rounded to 10 bits
+  always_ff @(posedge clk) begin
+    if (valid_q[13]) begin
+      luma_f14_q   <= PIX_W'(rne(RNE_W'(luma_sum13_q), 10));
+      chroma_f14_q <= PIX_W'(rne(RNE_W'(chroma_sum13_q), 10));
+    end
+  end
+
+  assign window_delay_valid = valid_q[FILTER_STAGES];
+  assign window_delay_x = center_q[FILTER_STAGES-1].x;
+  assign window_delay_line = center_q[FILTER_STAGES-1].line;
+
+  always_comb begin
+    window_delay_cand = '0;
+    if (center_q[FILTER_STAGES-1].cut) begin
+      window_delay_cand.pad  = 1'b1;
+      window_delay_cand.elig = 1'b1;
+    end else begin
+      window_delay_cand.pad = center_q[FILTER_STAGES-1].pad;
+      window_delay_cand.elig = center_q[FILTER_STAGES-1].bg.elig && !center_q[FILTER_STAGES-1].pad;
+      window_delay_cand.b_luma = center_q[FILTER_STAGES-1].bg.luma;
+      window_delay_cand.b_chroma = center_q[FILTER_STAGES-1].bg.chroma;
+      window_delay_cand.f_luma = luma_f14_q;
+      window_delay_cand.f_chroma = chroma_f14_q;
+    end
+  end
+
+  assign window_idle = (state_q == ST_IDLE) && !even_valid_q && pipe_empty_q && (pending_q == '0);
+
+endmodule
