@@ -1,0 +1,304 @@
+#!/usr/bin/env python3
+"""Engine results, clean classes and the denoised output, by the rules of the specification."""
+
+import argparse
+import sys
+
+import numpy as np
+
+VOID_LUMA = 64
+VOID_CHROMA = 512
+CLASS_BG, CLASS_FG, CLASS_SHADOW = 0, 1, 2
+TAPS = np.array([[1, 1, 2, 1, 1],
+                 [1, 2, 4, 2, 1],
+                 [2, 4, 8, 4, 2],
+                 [1, 2, 4, 2, 1],
+                 [1, 1, 2, 1, 1]], dtype=np.int64)
+
+
+def rne_ratio(num, den):
+    quotient, remainder = divmod(num, den)
+    if 2 * remainder > den or (2 * remainder == den and quotient % 2 == 1):
+        quotient += 1
+    return quotient
+
+
+STRENGTH = [rne_ratio(256 * s, 15) for s in range(16)]
+RECIP = [rne_ratio(1 << 22, n) if 8 <= n <= 52 else 0 for n in range(64)]
+FEATHER = [rne_ratio(256 * q, 12) for q in range(13)]
+
+
+def rne(value, shift):
+    """Round half to even of integer arrays narrowed by shift bits."""
+    value = np.asarray(value, dtype=np.int64)
+    quotient = value >> shift
+    rest = value - (quotient << shift)
+    half = 1 << (shift - 1)
+    up = (rest > half) | ((rest == half) & ((quotient & 1) == 1))
+    return quotient + up
+
+
+def shifted(values, dy, dx, fill):
+    """values[y + dy, x + dx], fill outside the frame."""
+    height, width = values.shape
+    out = np.full_like(values, fill)
+    ys = slice(max(0, -dy), min(height, height - dy))
+    xs = slice(max(0, -dx), min(width, width - dx))
+    yt = slice(max(0, dy), min(height, height + dy))
+    xt = slice(max(0, dx), min(width, width + dx))
+    out[ys, xs] = values[yt, xt]
+    return out
+
+
+def sigma_filter(values, pad, thresh, columns):
+    total = np.zeros_like(values)
+    taps = np.zeros_like(values)
+    for j in range(-2, 3):
+        for i in columns:
+            neighbour = shifted(values, j, i, 0)
+            outside = shifted(pad.astype(np.int64), j, i, 1).astype(bool)
+            take = ~outside & (np.abs(neighbour - values) <= thresh)
+            weight = TAPS[j + 2, i + 2]
+            total += np.where(take, weight * neighbour, 0)
+            taps += np.where(take, weight, 0)
+    recip = np.array(RECIP, dtype=np.int64)[np.clip(taps, 0, 63)]
+    return rne(total * recip, 20)
+
+
+def denoise(frame):
+    """Expected Y and C of every pixel of the complete frame."""
+    pad = frame["pad"]
+    luma = frame["luma"].astype(np.int64)
+    chroma = frame["chroma"].astype(np.int64)
+    matched = frame["matched"]
+    near = frame["near"]
+    conf = frame["conf"].astype(np.int64)
+    height, width = pad.shape
+    strength = STRENGTH[frame["strength"]]
+    thresh = 2 * frame["strength"]
+    odd = (np.arange(width) & 1).astype(bool)[np.newaxis, :]
+
+    # background candidate
+    trust = np.where(matched, np.minimum(2 * conf, 256), np.where(near, 256, 0))
+    elig = ~pad & (matched | near)
+    weight = strength * trust
+    b_luma = np.minimum(rne((luma << 2) * (65536 - weight) + weight * frame["mu"], 18), 1023)
+    partner = trust.reshape(height, width // 2, 2)
+    trust_min = np.repeat(partner.min(axis=2), 2, axis=1)
+    chroma_weight = strength * trust_min if frame["color"] else np.zeros_like(trust_min)
+    mean = np.where(odd, frame["cr"], frame["cb"]).astype(np.int64)
+    b_chroma = np.minimum(rne((chroma << 2) * (65536 - chroma_weight) + chroma_weight * mean, 18),
+                          1023)
+
+    # spatial candidate
+    filt_luma = sigma_filter(luma, pad, thresh, range(-2, 3))
+    f_luma = rne((luma << 2) * (256 - strength) + strength * filt_luma, 10)
+    if frame["color"]:
+        filt_chroma = sigma_filter(chroma, pad, thresh, (-2, 0, 2))
+        f_chroma = rne((chroma << 2) * (256 - strength) + strength * filt_chroma, 10)
+    else:
+        f_chroma = chroma.copy()
+
+    # feather count of each pair, outside counts as background
+    background = (frame["cls"] == CLASS_BG).astype(np.int64)
+    count = np.zeros_like(background)
+    for j in (-1, 0, 1):
+        for i in (-1, 0, 1, 2):
+            count += shifted(background, j, i, 1)
+    pair_count = np.repeat(count[:, 0::2], 2, axis=1)
+    feather = np.array(FEATHER, dtype=np.int64)[pair_count]
+
+    luma_bg = (frame["cls"] == CLASS_BG) & elig
+    pair_bg = luma_bg.reshape(height, width // 2, 2).all(axis=2)
+    chroma_bg = np.repeat(pair_bg, 2, axis=1)
+    out_luma = np.where(luma_bg, rne(f_luma * (256 - feather) + b_luma * feather, 8), f_luma)
+    out_chroma = np.where(chroma_bg, rne(f_chroma * (256 - feather) + b_chroma * feather, 8),
+                          f_chroma)
+    out_luma = np.where(pad, VOID_LUMA, out_luma)
+    out_chroma = np.where(pad, VOID_CHROMA, out_chroma)
+    assert out_luma.min() >= 0 and out_luma.max() <= 1023
+    assert out_chroma.min() >= 0 and out_chroma.max() <= 1023
+    return out_luma, out_chroma
+
+
+def sent_pixels(width, height, mask_cut):
+    """Beats sent of a frame, completion included, for a class marker after mask_cut classes."""
+    if mask_cut < 0:
+        return width * height
+    pairs = 0
+    for odd in range(1, width * height, 2):
+        if odd + width + 1 <= mask_cut - 1:
+            pairs += 1
+        else:
+            break
+    pixels = 2 * pairs
+    if pixels % width:
+        pixels += width - pixels % width
+    return pixels
+
+
+def random_frame(rng, width, height, color, strength):
+    # background means in blocks, luma around them with noise
+    mean = np.full((height, width), int(rng.integers(200, 900)), dtype=np.int64)
+    for _ in range(int(rng.integers(3, 10))):
+        y, x = int(rng.integers(0, height)), int(rng.integers(0, width))
+        h, w = int(rng.integers(3, height)), int(rng.integers(3, max(4, width // 2)))
+        mean[y:y + h, x:x + w] = int(rng.integers(0, 1024))
+    noise = rng.normal(0, float(rng.choice([1.5, 4, 12])), size=mean.shape)
+    luma = np.clip(np.round(mean + noise), 0, 1023).astype(np.int64)
+    mu = np.clip(mean * 4 + rng.integers(-6, 7, size=mean.shape), 0, 4095)
+    # now and then a mean at the top of the range, to reach the saturation
+    top = rng.random(mean.shape) < 0.01
+    mu = np.where(top, 4095 - rng.integers(0, 3, size=mean.shape), mu)
+    luma = np.where(top, 1023, luma)
+
+    chroma_mean = np.full((height, width), int(rng.integers(300, 700)), dtype=np.int64)
+    for _ in range(int(rng.integers(2, 6))):
+        y, x = int(rng.integers(0, height)), int(rng.integers(0, width))
+        h, w = int(rng.integers(3, height)), int(rng.integers(3, max(4, width // 2)))
+        chroma_mean[y:y + h, x:x + w] = int(rng.integers(0, 1024))
+    chroma = np.clip(np.round(chroma_mean + rng.normal(0, 5, size=mean.shape)), 0, 1023)
+    chroma = chroma.astype(np.int64)
+    pair_cb = np.clip(chroma_mean[:, 0::2] * 4 + rng.integers(-20, 21, size=(height, width // 2)),
+                      0, 4095)
+    pair_cr = np.clip(chroma_mean[:, 1::2] * 4 + rng.integers(-20, 21, size=(height, width // 2)),
+                      0, 4095)
+    cb = np.repeat(pair_cb, 2, axis=1)
+    cr = np.repeat(pair_cr, 2, axis=1)
+
+    # objects: foreground and shadow blobs with luma of their own
+    cls = np.zeros((height, width), dtype=np.int64)
+    matched = rng.random(mean.shape) < 0.85
+    for _ in range(int(rng.integers(2, 8))):
+        y, x = int(rng.integers(0, height)), int(rng.integers(0, width))
+        h, w = int(rng.integers(2, 14)), int(rng.integers(2, 30))
+        region = (slice(y, y + h), slice(x, x + w))
+        kind = CLASS_FG if rng.random() < 0.6 else CLASS_SHADOW
+        cls[region] = kind
+        if kind == CLASS_FG:
+            luma[region] = np.clip(int(rng.integers(0, 1024)) + rng.integers(-8, 9, size=luma[region].shape),
+                                   0, 1023)
+        else:
+            luma[region] = np.clip(np.round(luma[region] * rng.uniform(0.4, 0.9)), 0, 1023)
+        matched[region] = rng.random(matched[region].shape) < 0.2
+    # thin straps that the opening would remove: background class, matched to nothing
+    for _ in range(int(rng.integers(0, 3))):
+        x = int(rng.integers(0, width - 4))
+        luma[:, x:x + 4] = np.clip(800 + rng.integers(-5, 6, size=(height, 4)), 0, 1023)
+        matched[:, x:x + 4] = False
+    cls = np.where(rng.random(cls.shape) < 0.02, rng.integers(0, 3, size=cls.shape), cls)
+
+    near = ~matched & (rng.random(mean.shape) < 0.5)
+    conf = np.where(rng.random(mean.shape) < 0.6, rng.integers(128, 256, size=mean.shape),
+                    rng.integers(0, 256, size=mean.shape))
+    conf = np.where(matched, conf, 0)
+
+    # padding at the ends of some lines, as the frame controller makes it
+    pad = np.zeros((height, width), dtype=bool)
+    for y in range(height):
+        if rng.random() < 0.1:
+            pad[y, int(rng.integers(1, width)):] = True
+    luma = np.where(pad, VOID_LUMA, luma)
+    chroma = np.where(pad, VOID_CHROMA, chroma)
+    matched = matched & ~pad
+    near = near & ~pad
+    conf = np.where(pad, 0, conf)
+
+    return {
+        "width": width, "height": height, "color": color, "strength": strength,
+        "pad": pad, "matched": matched, "near": near, "conf": conf, "luma": luma,
+        "chroma": chroma, "mu": mu, "cb": cb, "cr": cr, "cls": cls,
+    }
+
+
+def write_frame(out, frame, result_cut, mask_cut):
+    width, height = frame["width"], frame["height"]
+    out_luma, out_chroma = denoise(frame)
+    sent = sent_pixels(width, height, mask_cut)
+    complete = 2 * (sent // 2)
+    if mask_cut >= 0:
+        pairs = 0
+        for odd in range(1, width * height, 2):
+            if odd + width + 1 <= mask_cut - 1:
+                pairs += 1
+        complete = 2 * pairs
+    flat_luma = out_luma.reshape(-1).copy()
+    flat_chroma = out_chroma.reshape(-1).copy()
+    flat_luma[complete:sent] = VOID_LUMA
+    flat_chroma[complete:sent] = VOID_CHROMA
+    out.write("frame {} {} {} {} {} {} {}\n".format(width, height, frame["color"],
+                                                    frame["strength"], result_cut, mask_cut, sent))
+    flags = (frame["pad"].astype(int) | (frame["matched"].astype(int) << 1)
+             | (frame["near"].astype(int) << 2))
+    for y in range(height):
+        row = []
+        for x in range(width):
+            n = y * width + x
+            row.append("{:x}{:02x}{:03x}{:03x}{:03x}{:03x}{:03x}{:x}{:03x}{:03x}".format(
+                flags[y, x], frame["conf"][y, x], frame["luma"][y, x], frame["chroma"][y, x],
+                frame["mu"][y, x], frame["cb"][y, x], frame["cr"][y, x], frame["cls"][y, x],
+                flat_luma[n], flat_chroma[n]))
+        out.write("".join(row) + "\n")
+
+
+def cut_points(rng, width, height):
+    """A result marker after n results and a class marker no later than n - W - 1."""
+    kind = int(rng.integers(0, 5))
+    if kind == 0:
+        return 0, 0
+    if kind == 1:
+        result_cut = width * int(rng.integers(3, height))
+    elif kind == 2:
+        result_cut = width * int(rng.integers(3, height)) + int(rng.integers(1, width))
+    elif kind == 3:
+        result_cut = width * int(rng.integers(3, height)) + width - 1
+    else:
+        result_cut = int(rng.integers(0, width * height))
+    limit = max(0, result_cut - width - 1)
+    choice = int(rng.integers(0, 4))
+    if choice == 0:
+        mask_cut = limit
+    elif choice == 1:
+        mask_cut = max(0, limit - 5 * width - int(rng.integers(0, 400)))
+    elif choice == 2:
+        mask_cut = max(0, (limit // width) * width + 1)
+    else:
+        mask_cut = int(rng.integers(0, limit + 1))
+    return result_cut, min(mask_cut, limit)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--widths", default="64,130")
+    parser.add_argument("--heights", default="32,33")
+    parser.add_argument("--repeat", type=int, default=1)
+    parser.add_argument("--cuts", type=int, default=3)
+    parser.add_argument("--strengths", default="0,7,15")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    widths = [int(v) for v in args.widths.split(",")]
+    heights = [int(v) for v in args.heights.split(",")]
+    strengths = [int(v) for v in args.strengths.split(",")]
+    frames = [(w, h) for w in widths for h in heights] * args.repeat
+    order = list(rng.permutation(len(frames)))
+    cut_before = set(int(v) for v in rng.choice(len(frames), size=min(args.cuts, len(frames)),
+                                                  replace=False))
+    with open(args.out, "w", encoding="ascii") as out:
+        for number, index in enumerate(order):
+            width, height = frames[index]
+            color = int(rng.random() < 0.6)
+            if index in cut_before:
+                strength = int(rng.choice(strengths))
+                frame = random_frame(rng, width, height, int(rng.random() < 0.6), strength)
+                write_frame(out, frame, *cut_points(rng, width, height))
+            strength = strengths[number % len(strengths)]
+            frame = random_frame(rng, width, height, color, strength)
+            write_frame(out, frame, -1, -1)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
