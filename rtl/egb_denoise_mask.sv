@@ -67,6 +67,7 @@ module egb_denoise_mask
   logic [1:0] line_ge_q;
   logic [PENDING_W-1:0] pending_q;
   logic credit;
+  logic running_q;
   logic pipe_empty_q;
   logic issue_pixel;
   logic issue_cut;
@@ -122,7 +123,7 @@ module egb_denoise_mask
   // issue conditions
   assign credit = (32'(pending_q) + 32'(pair_count) + 1) <= PAIR_DEPTH;
   assign in_bg = (mask_denoise_pix.cls == CLASS_BG);
-  assign denoise_mask_ready = credit && ((state_q == ST_FRAME) || (state_q == ST_IDLE))
+  assign denoise_mask_ready = running_q && credit && ((state_q == ST_FRAME) || (state_q == ST_IDLE))
       && (mask_denoise_pix.cut || (queue_count_q != '0));
 
   assign issue_pixel = mask_denoise_valid && denoise_mask_ready && !mask_denoise_pix.cut;
@@ -189,6 +190,7 @@ module egb_denoise_mask
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
+      running_q <= 1'b0;
       col_q <= '0;
       line_q <= '0;
       line_ge_q <= '0;
@@ -196,6 +198,7 @@ module egb_denoise_mask
       pending_q <= '0;
     end else begin
       state_q <= state_d;
+      running_q <= 1'b1;
       if (issue_pixel && mask_denoise_pix.eol) begin
         last_x_q <= col_q;
       end

@@ -115,6 +115,7 @@ module egb_denoise_window
   logic credit;
   logic pipe_empty_q;
   logic frame_ok;
+  logic running_q;
   logic in_even;
   logic in_odd_ok;
   logic take_even;
@@ -304,7 +305,9 @@ module egb_denoise_window
 
   always_comb begin
     denoise_res_ready = 1'b0;
-    if (res_denoise_result.cut) begin
+    if (!running_q) begin
+      denoise_res_ready = 1'b0;
+    end else if (res_denoise_result.cut) begin
       denoise_res_ready = credit && !gap_q && ((state_q == ST_FRAME) || frame_ok);
     end else if (in_even) begin
       denoise_res_ready = !even_valid_q && ((state_q == ST_FRAME) || frame_ok);
@@ -399,6 +402,7 @@ module egb_denoise_window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
+      running_q <= 1'b0;
       even_valid_q <= 1'b0;
       col_q <= '0;
       line_q <= '0;
@@ -408,6 +412,7 @@ module egb_denoise_window
       pending_q <= '0;
     end else begin
       state_q <= state_d;
+      running_q <= 1'b1;
       gap_q <= issue_step || issue_cut || issue_flush;
       if (take_even) begin
         even_valid_q <= 1'b1;

@@ -1,0 +1,287 @@
+// the assertions sample rst_n in disable iff, which is not a flop use of the reset
+/* verilator lint_off SYNCASYNCNET */
+module egb_denoise_chk
+  import egb_pkg::*;
+  import egb_denoise_pkg::*;
+#(
+    parameter int unsigned DELAY_DEPTH   = 34560,
+    parameter int unsigned DELAY_COUNT_W = 16,
+    parameter int unsigned PAIR_COUNT_W  = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 res_denoise_valid,
+    input logic                                 denoise_res_ready,
+    input egb_result_t                          res_denoise_result,
+    input logic                                 mask_denoise_valid,
+    input logic                                 denoise_mask_ready,
+    input egb_mask_pix_t                        mask_denoise_pix,
+    input egb_snap_t         [             1:0] eng_snap,
+    input logic                                 m_axis_video_tvalid,
+    input logic                                 m_axis_video_tready,
+    input logic              [ AXIS_DATA_W-1:0] m_axis_video_tdata,
+    input logic                                 m_axis_video_tuser,
+    input logic                                 m_axis_video_tlast,
+    input logic                                 denoise_idle,
+    input logic                                 window_delay_valid,
+    // only the marker bits of a candidate are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input egb_denoise_cand_t                    window_delay_cand,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic              [     COORD_W-1:0] window_delay_x,
+    input logic              [     COORD_W-1:0] window_delay_line,
+    input logic                                 delay_full,
+    input logic              [DELAY_COUNT_W-1:0] delay_count,
+    input logic                                 mix_meet,
+    input logic              [     COORD_W-1:0] mix_meet_x,
+    input logic              [     COORD_W-1:0] mix_meet_line,
+    input logic                                 mix_meet_marker,
+    input logic                                 mix_delay_ready,
+    input logic                                 delay_mix_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic              [      CAND_W-1:0] delay_mix_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                 mask_pair_valid,
+    input logic                                 pair_push_ready
+);
+
+  localparam int unsigned FRAMES = 32;
+  localparam int unsigned FRAME_W = $clog2(FRAMES);
+  localparam int unsigned SLOTS = DELAY_DEPTH + 64;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+
+  typedef struct packed {
+    logic [COORD_W-1:0] width;
+    logic [COORD_W-1:0] height;
+  } frame_t;
+
+  typedef struct packed {
+    logic               marker;
+    logic [COORD_W-1:0] x;
+    logic [COORD_W-1:0] line;
+  } slot_t;
+
+  logic res_take;
+  logic mask_take;
+  logic out_take;
+  logic res_enter;
+  logic res_done;
+  logic mask_done;
+
+  // frames in order, entered on the results, left on the classes
+  frame_t frame_q[FRAMES];
+  logic [FRAME_W-1:0] frame_tail_q;
+  logic [FRAME_W-1:0] mask_head_q;
+  logic [FRAME_W:0] frames_ahead_q;
+  frame_t res_frame;
+  frame_t mask_frame;
+  logic res_open_q;
+  logic [COORD_W-1:0] res_x_q;
+  logic [COORD_W-1:0] res_line_q;
+  logic mask_open_q;
+  logic [COORD_W-1:0] mask_x_q;
+  logic [COORD_W-1:0] mask_line_q;
+
+  // positions of the candidates in the delay line
+  slot_t slot_q[SLOTS];
+  logic [SLOT_W-1:0] slot_head_q;
+  logic [SLOT_W-1:0] slot_tail_q;
+  logic [SLOT_W:0] slot_count_q;
+  slot_t slot_head;
+
+  // output lines
+  logic out_in_line_q;
+
+  assign res_take = res_denoise_valid && denoise_res_ready;
+  assign mask_take = mask_denoise_valid && denoise_mask_ready;
+  assign out_take = m_axis_video_tvalid && m_axis_video_tready;
+  assign res_enter = res_take && !res_open_q;
+  assign res_done = res_take && (res_denoise_result.cut || res_denoise_result.eof);
+  assign mask_done = mask_take && (mask_denoise_pix.cut || mask_denoise_pix.eof);
+  assign res_frame = frame_q[frame_tail_q-1'b1];
+  assign mask_frame = frame_q[mask_head_q];
+  assign slot_head = slot_q[slot_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_tail_q <= '0;
+      mask_head_q <= '0;
+      frames_ahead_q <= '0;
+      res_open_q <= 1'b0;
+      res_x_q <= '0;
+      res_line_q <= '0;
+      mask_open_q <= 1'b0;
+      mask_x_q <= '0;
+      mask_line_q <= '0;
+      slot_head_q <= '0;
+      slot_tail_q <= '0;
+      slot_count_q <= '0;
+      out_in_line_q <= 1'b0;
+    end else begin
+      if (res_enter) begin
+        frame_q[frame_tail_q] <= '{
+            width: eng_snap[res_denoise_result.parity].cfg.width,
+            height: eng_snap[res_denoise_result.parity].cfg.height
+        };
+        frame_tail_q <= frame_tail_q + 1'b1;
+      end
+      if (mask_done) begin
+        mask_head_q <= mask_head_q + 1'b1;
+      end
+      frames_ahead_q <= frames_ahead_q + (FRAME_W + 1)'(res_enter) - (FRAME_W + 1)'(mask_done);
+
+      if (res_take) begin
+        res_open_q <= !res_done;
+        if (!res_denoise_result.cut) begin
+          res_x_q <= res_denoise_result.eol ? '0 : res_denoise_result.x + 1'b1;
+          res_line_q <= res_denoise_result.eol ? res_denoise_result.line + 1'b1
+              : res_denoise_result.line;
+        end
+      end
+      if (mask_take) begin
+        mask_open_q <= !mask_done;
+        if (mask_done) begin
+          mask_x_q <= '0;
+          mask_line_q <= '0;
+        end else if (mask_denoise_pix.eol) begin
+          mask_x_q <= '0;
+          mask_line_q <= mask_line_q + 1'b1;
+        end else begin
+          mask_x_q <= mask_x_q + 1'b1;
+        end
+      end
+
+      if (window_delay_valid) begin
+        slot_q[slot_tail_q] <= '{
+            marker: window_delay_cand.pad && window_delay_cand.elig,
+            x: window_delay_x,
+            line: window_delay_line
+        };
+        slot_tail_q <= (slot_tail_q == SLOT_W'(SLOTS - 1)) ? '0 : slot_tail_q + 1'b1;
+      end
+      if (mix_meet) begin
+        slot_head_q <= (slot_head_q == SLOT_W'(SLOTS - 1)) ? '0 : slot_head_q + 1'b1;
+      end
+      slot_count_q <= slot_count_q + (SLOT_W + 1)'(window_delay_valid) - (SLOT_W + 1)'(mix_meet);
+
+      if (out_take) begin
+        out_in_line_q <= !m_axis_video_tlast;
+      end
+    end
+  end
+
+  // stream rules
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_denoise_valid && !denoise_res_ready |=> res_denoise_valid && $stable(
+      res_denoise_result
+  ))
+  else $error("result beat changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_denoise_valid && !denoise_mask_ready |=> mask_denoise_valid && $stable(
+      mask_denoise_pix
+  ))
+  else $error("class beat changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_video_tvalid && !m_axis_video_tready |=> m_axis_video_tvalid && $stable(
+      m_axis_video_tdata
+  ) && $stable(
+      m_axis_video_tuser
+  ) && $stable(
+      m_axis_video_tlast
+  ))
+  else $error("output beat changed before it was taken");
+
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
+      !m_axis_video_tvalid && !denoise_res_ready && !denoise_mask_ready)
+  else $error("valid or ready in reset");
+
+  // input framing as the engine and the morphology issue it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_take && !res_denoise_result.cut |-> (res_denoise_result.sof == !res_open_q) &&
+      (res_denoise_result.sof ||
+      ((res_denoise_result.x == res_x_q) && (res_denoise_result.line == res_line_q))))
+  else $error("result out of raster order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_take && !res_denoise_result.cut && !res_denoise_result.sof |->
+      (res_denoise_result.eol == (res_denoise_result.x == res_frame.width - 1'b1)) &&
+      (res_denoise_result.eof == (res_denoise_result.eol &&
+      (res_denoise_result.line == res_frame.height - 1'b1))))
+  else $error("result line or frame length differs from the snapshot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_enter && !res_denoise_result.cut |->
+      !eng_snap[res_denoise_result.parity].cfg.width[0])
+  else $error("odd frame width");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_take |-> (frames_ahead_q != '0) || res_enter)
+  else $error("class beat of a frame whose results have not started");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_take && !mask_denoise_pix.cut |->
+      (mask_denoise_pix.sof == !mask_open_q) && (mask_denoise_pix.x == mask_x_q) &&
+      (mask_denoise_pix.line == mask_line_q) &&
+      (mask_denoise_pix.eol == (mask_denoise_pix.x == mask_frame.width - 1'b1)) &&
+      (mask_denoise_pix.eof == (mask_denoise_pix.eol &&
+      (mask_denoise_pix.line == mask_frame.height - 1'b1))) &&
+      (mask_denoise_pix.cls != 2'd3))
+  else $error("class out of raster order, or with a wrong length or code");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_ahead_q <= (FRAME_W + 1)'(FRAMES - 1))
+  else $error("checker frame queue overflow");
+
+  // delay line and its pointers
+  assert property (@(posedge clk) disable iff (!rst_n) window_delay_valid |-> !delay_full)
+  else $error("candidate pushed into a full delay line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(delay_count) == 32'(slot_count_q)) && (32'(delay_count) <= DELAY_DEPTH))
+  else $error("delay line count differs from the candidates pushed and taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mix_delay_ready |-> delay_mix_valid)
+  else $error("candidate taken from an empty delay line");
+
+  // alignment, the pair and its candidates agree on x and line
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mix_meet && !mix_meet_marker |-> !slot_head.marker && (slot_head.x == mix_meet_x) &&
+      (slot_head.line == mix_meet_line))
+  else $error("a pair met candidates of another position, or the end marker of a cut frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mix_meet |-> (slot_count_q != '0) &&
+      ((delay_mix_data[CAND_W-1] && delay_mix_data[CAND_W-2]) == slot_head.marker))
+  else $error("candidate taken does not match the one pushed");
+
+  // pair queue
+  assert property (@(posedge clk) disable iff (!rst_n) mask_pair_valid |-> pair_push_ready)
+  else $error("pair queue overflow");
+
+  // output lines, once started, at one pixel per clock
+  assert property (@(posedge clk) disable iff (!rst_n) out_in_line_q |-> m_axis_video_tvalid)
+  else $error("output line paused after its first beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_take && m_axis_video_tuser |-> !out_in_line_q)
+  else $error("start of frame in the middle of a line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_video_tvalid |-> (m_axis_video_tdata[AXIS_DATA_W-1:2*PIX_W] == '0))
+  else $error("output bits 23:20 set");
+
+  // idle means empty from the inputs to the port
+  assert property (@(posedge clk) disable iff (!rst_n)
+      denoise_idle |-> !m_axis_video_tvalid && !res_open_q && !mask_open_q &&
+      (frames_ahead_q == '0) && (slot_count_q == '0) && !out_in_line_q)
+  else $error("idle while a frame is held");
+
+endmodule
+
+bind egb_denoise egb_denoise_chk #(
+    .DELAY_DEPTH  (DELAY_DEPTH),
+    .DELAY_COUNT_W(DELAY_COUNT_W),
+    .PAIR_COUNT_W (PAIR_COUNT_W)
+) u_denoise_chk (.*);
