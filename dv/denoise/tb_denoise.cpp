@@ -282,6 +282,14 @@ void Bench::drive_masks() {
     return;
   }
   const Frame& frame = frames_[mask_frame_];
+  // a class follows the results it depends on, as the shadow classifier's order guarantees
+  const bool marker = mask_pos_ >= frame.classes();
+  const bool caused = res_frame_ > mask_frame_ ||
+                      (res_frame_ == mask_frame_ && !marker && res_pos_ >= mask_pos_ + frame.width + 2);
+  if (!mask_presenting_ && !caused) {
+    dut_->mask_valid = 0;
+    return;
+  }
   if (!mask_presenting_) {
     if (!chance(opt_.mask_pct)) {
       dut_->mask_valid = 0;
