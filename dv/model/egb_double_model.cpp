@@ -73,6 +73,10 @@ DoublePairOut double_process_pair(const Config& cfg, const PixelIn pix[2],
       r.matched = !pix[p].pad;
       r.mu_match = pix[p].luma;
       r.mu_rank0 = pix[p].luma;
+      r.weight_match = r.matched ? 1.0 : 0.0;
+      r.near_rank0 = !pix[p].pad;
+      r.cmu_cb = sample_cb;
+      r.cmu_cr = sample_cr;
     }
     rec.cb = sample_cb;
     rec.cr = sample_cr;
@@ -127,6 +131,11 @@ DoublePairOut double_process_pair(const Config& cfg, const PixelIn pix[2],
     r.match_rank = slot >= 0 ? slot : 0;
     r.mu_rank0 = d.mean[0];
     r.mu_match = slot >= 0 ? d.mean[slot] : d.mean[0];
+    r.weight_match = slot >= 0 ? d.weight[slot] : 0.0;
+    const double rank0_distance = x - d.mean[0];
+    r.near_rank0 = !pix[p].pad && rank0_distance * rank0_distance <= 25.0 * d.var[0];
+    r.cmu_cb = rec.cb;
+    r.cmu_cr = rec.cr;
 
     const double a = learn[p] ? rate : 0.0;
     for (int i = 0; i < 3; ++i) {

@@ -29,6 +29,10 @@ struct DoubleResult {
   int match_rank = 0;
   double mu_match = 0.0;
   double mu_rank0 = 0.0;
+  double weight_match = 0.0;  // weight of the matched slot before the update
+  bool near_rank0 = false;    // within five standard deviations of slot 0
+  double cmu_cb = 512.0;      // chroma means before the update
+  double cmu_cr = 512.0;
 };
 
 struct DoublePairOut {
