@@ -126,7 +126,7 @@ uint32_t confidence_draw() {
   }
 }
 
-// block levels with noise around the filter threshold, edges mode puts steps of exactly TH and TH + 1
+// block levels with noise around the filter threshold, or with steps of exactly TH and TH + 1
 void fill_scene(Frame& frame, bool edges) {
   const uint32_t width = frame.cfg.width;
   const uint32_t height = frame.cfg.height;

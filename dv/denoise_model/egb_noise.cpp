@@ -135,7 +135,9 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
           pix[p].eof = pix[p].eol && line == height - 1;
         }
         bool flags[2];
-        for (int p = 0; p < 2; p++) flags[p] = egb::near_rank0(fixed[pair], false, pix, p, egb::kGainOne);
+        for (int p = 0; p < 2; p++) {
+          flags[p] = egb::near_rank0(fixed[pair], false, pix, p, egb::kGainOne);
+        }
         const egb::PairOut out = egb::process_pair(cfg, pix, fixed[pair], false, egb::kGainOne);
         const egb::DoublePairOut ref = egb::double_process_pair(cfg, pix, real[pair], false, 1.0);
         fixed[pair] = out.rec;
@@ -159,8 +161,10 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
     }
     if (frame < kFrames - kMeasureFrames) continue;
 
-    const std::vector<uint8_t> classes_fixed = morph_classes(fg_fixed, no_shadow, width, height, false);
-    const std::vector<uint8_t> classes_real = morph_classes(fg_real, no_shadow, width, height, false);
+    const std::vector<uint8_t> classes_fixed =
+        morph_classes(fg_fixed, no_shadow, width, height, false);
+    const std::vector<uint8_t> classes_real =
+        morph_classes(fg_real, no_shadow, width, height, false);
     const egb::DenoiseFrame out = egb::denoise_frame(blend, results, near, classes_fixed, false);
     if (!out.error.empty()) {
       std::fprintf(stderr, "blender model: %s\n", out.error.c_str());
@@ -179,7 +183,8 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
       if (!color) continue;
       const double chroma_mean = scene.chroma_mean[n];
       figures.chroma.input += (chroma[n] - chroma_mean) * (chroma[n] - chroma_mean);
-      figures.chroma.fixed += (out.beats[n].chroma - chroma_mean) * (out.beats[n].chroma - chroma_mean);
+      const double sent = out.beats[n].chroma;
+      figures.chroma.fixed += (sent - chroma_mean) * (sent - chroma_mean);
       figures.chroma.real += (ideal.chroma[n] - chroma_mean) * (ideal.chroma[n] - chroma_mean);
       figures.chroma.samples += 1.0;
     }
@@ -269,7 +274,9 @@ StrapFigures run_strap(uint64_t seed, int settle_frames, int object_frames) {
           pix[p].eof = pix[p].eol && line == kHeight - 1;
         }
         bool flags[2];
-        for (int p = 0; p < 2; p++) flags[p] = egb::near_rank0(records[pair], false, pix, p, egb::kGainOne);
+        for (int p = 0; p < 2; p++) {
+          flags[p] = egb::near_rank0(records[pair], false, pix, p, egb::kGainOne);
+        }
         const egb::PairOut out = egb::process_pair(cfg, pix, records[pair], false, egb::kGainOne);
         records[pair] = out.rec;
         for (int p = 0; p < 2; p++) {
@@ -311,7 +318,8 @@ StrapFigures run_strap(uint64_t seed, int settle_frames, int object_frames) {
         strap_sum += sent;
         strap_count++;
       }
-      const bool in_patch = x >= kPatchLeft && x <= kPatchRight && y >= kPatchTop && y <= kPatchBottom;
+      const bool in_patch =
+          x >= kPatchLeft && x <= kPatchRight && y >= kPatchTop && y <= kPatchBottom;
       if (classes[n] == egb::kClassShadow) {
         f.shadow_class++;
         f.shadow_over += offset > threshold;
@@ -339,65 +347,83 @@ bool within(double figure, double target) { return std::fabs(figure - target) <=
 
 int main(int argc, char** argv) {
   bool check = false;
+  bool noise = true;
+  bool strap_scene = true;
   for (int i = 1; i < argc; i++) {
-    if (!std::strcmp(argv[i], "--check")) check = true;
+    if (!std::strcmp(argv[i], "--check")) {
+      check = true;
+    } else if (!std::strcmp(argv[i], "--noise")) {
+      strap_scene = false;
+    } else if (!std::strcmp(argv[i], "--strap")) {
+      noise = false;
+    } else {
+      std::fprintf(stderr, "usage: egb_noise [--check] [--noise | --strap]\n");
+      return 2;
+    }
   }
   const double target = floor_db(kAlpha);
   int misses = 0;
 
-  std::printf("static scene %ux%u, noise 6 LSB, alpha 1/32, %d frames, last %d measured, "
-              "3x3 morphology\n",
-              egb::StaticScene().width, egb::StaticScene().height, kFrames, kMeasureFrames);
-  std::printf("output noise power on background relative to the input's, EMA floor %.2f dB, "
-              "target within %.1f dB\n",
-              target, kMargin);
-  std::printf("%-6s %-8s %-6s %10s %10s %10s %10s  %s\n", "mode", "strength", "plane", "fixed dB",
-              "double dB", "input LSB2", "not bg %", "verdict");
-  const uint32_t strengths[] = {15, 8};
-  for (uint32_t strength : strengths) {
-    for (int c = 0; c < 2; c++) {
-      const bool color = c == 1;
-      const NoiseFigures figures = run_static(color, strength, 20261220 + 7 * c + strength);
-      const Power* planes[] = {&figures.luma, &figures.chroma};
-      const char* names[] = {"luma", "chroma"};
-      for (int plane = 0; plane < (color ? 2 : 1); plane++) {
-        const Power& power = *planes[plane];
-        const double fixed_db = to_db(power.fixed / power.input);
-        const double real_db = to_db(power.real / power.input);
-        const double not_bg =
-            100.0 * std::max(figures.luma.fixed_other, figures.luma.real_other) /
-            (kMeasureFrames * static_cast<double>(egb::StaticScene().width) *
-             egb::StaticScene().height);
-        const bool targeted = strength == 15;
-        const bool pass = within(fixed_db, target) && within(real_db, target) && power.samples > 0;
-        if (targeted && !pass) misses++;
-        std::printf("%-6s %-8u %-6s %10.2f %10.2f %10.2f %10.3f  %s\n", color ? "color" : "mono",
-                    strength, names[plane], fixed_db, real_db, power.input / power.samples, not_bg,
-                    targeted ? (pass ? "pass" : "MISS") : "no target");
+  if (noise) {
+    std::printf("static scene %ux%u, noise 6 LSB, alpha 1/32, %d frames, last %d measured, "
+                "3x3 morphology\n",
+                egb::StaticScene().width, egb::StaticScene().height, kFrames, kMeasureFrames);
+    std::printf("output noise power on background relative to the input's, EMA floor %.2f dB, "
+                "target within %.1f dB\n",
+                target, kMargin);
+    std::printf("%-6s %-8s %-6s %10s %10s %10s %10s  %s\n", "mode", "strength", "plane", "fixed dB",
+                "double dB", "input LSB2", "not bg %", "verdict");
+    const uint32_t strengths[] = {15, 8};
+    for (uint32_t strength : strengths) {
+      for (int c = 0; c < 2; c++) {
+        const bool color = c == 1;
+        const NoiseFigures figures = run_static(color, strength, 20261220 + 7 * c + strength);
+        const Power* planes[] = {&figures.luma, &figures.chroma};
+        const char* names[] = {"luma", "chroma"};
+        for (int plane = 0; plane < (color ? 2 : 1); plane++) {
+          const Power& power = *planes[plane];
+          const double fixed_db = to_db(power.fixed / power.input);
+          const double real_db = to_db(power.real / power.input);
+          const double not_bg =
+              100.0 * std::max(figures.luma.fixed_other, figures.luma.real_other) /
+              (kMeasureFrames * static_cast<double>(egb::StaticScene().width) *
+               egb::StaticScene().height);
+          const bool targeted = strength == 15;
+          const bool pass =
+              within(fixed_db, target) && within(real_db, target) && power.samples > 0;
+          if (targeted && !pass) misses++;
+          std::printf("%-6s %-8u %-6s %10.2f %10.2f %10.2f %10.3f  %s\n", color ? "color" : "mono",
+                      strength, names[plane], fixed_db, real_db, power.input / power.samples,
+                      not_bg,
+                      targeted ? (pass ? "pass" : "MISS") : "no target");
+        }
       }
     }
+
   }
 
-  const int settle = 200;
-  const int objects = 150;
-  const StrapFigures strap = run_strap(20261221, settle, objects);
-  std::printf("\nstrap 4 pixels wide at 800 and shadow patch at 0.7 over a converged 500, 5x5 "
-              "morphology, strength 15 (TH 30), %d frames after %d\n",
-              objects, settle);
-  const bool strap_pass = strap.strap_pixels > 0 && strap.strap_over == 0;
-  std::printf("strap: %ld pixels, %ld sent further than TH from the input (worst %u), %ld took "
-              "the spatial candidate, %ld not background by class, lowest frame mean %.1f  %s\n",
-              strap.strap_pixels, strap.strap_over, strap.strap_worst, strap.strap_filtered,
-              strap.strap_not_bg, strap.strap_lowest_mean, strap_pass ? "pass" : "MISS");
-  const bool shadow_pass =
-      strap.shadow_class > 0 && strap.shadow_over == 0 && strap.patch_pulled == 0;
-  std::printf("shadow: %ld shadow-class pixels in frames %d to %d, %ld sent further than TH "
-              "from the input (worst %u); patch %ld pixels, %ld nearer 500 than 350, highest "
-              "frame mean %.1f  %s\n",
-              strap.shadow_class, strap.first_shadow_frame, strap.last_shadow_frame,
-              strap.shadow_over, strap.shadow_worst, strap.patch_pixels, strap.patch_pulled,
-              strap.patch_highest_mean, shadow_pass ? "pass" : "MISS");
-  misses += !strap_pass + !shadow_pass;
+  if (strap_scene) {
+    const int settle = 200;
+    const int objects = 150;
+    const StrapFigures strap = run_strap(20261221, settle, objects);
+    std::printf("\nstrap 4 pixels wide at 800 and shadow patch at 0.7 over a converged 500, 5x5 "
+                "morphology, strength 15 (TH 30), %d frames after %d\n",
+                objects, settle);
+    const bool strap_pass = strap.strap_pixels > 0 && strap.strap_over == 0;
+    std::printf("strap: %ld pixels, %ld sent further than TH from the input (worst %u), %ld took "
+                "the spatial candidate, %ld not background by class, lowest frame mean %.1f  %s\n",
+                strap.strap_pixels, strap.strap_over, strap.strap_worst, strap.strap_filtered,
+                strap.strap_not_bg, strap.strap_lowest_mean, strap_pass ? "pass" : "MISS");
+    const bool shadow_pass =
+        strap.shadow_class > 0 && strap.shadow_over == 0 && strap.patch_pulled == 0;
+    std::printf("shadow: %ld shadow-class pixels in frames %d to %d, %ld sent further than TH "
+                "from the input (worst %u); patch %ld pixels, %ld nearer 500 than 350, highest "
+                "frame mean %.1f  %s\n",
+                strap.shadow_class, strap.first_shadow_frame, strap.last_shadow_frame,
+                strap.shadow_over, strap.shadow_worst, strap.patch_pixels, strap.patch_pulled,
+                strap.patch_highest_mean, shadow_pass ? "pass" : "MISS");
+    misses += !strap_pass + !shadow_pass;
+  }
   std::printf("%d missed\n", misses);
   return (check && misses) ? 1 : 0;
 }

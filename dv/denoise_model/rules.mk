@@ -20,10 +20,18 @@ $(NOISE_MODEL): $(NOISE_MODEL_SOURCES) $(NOISE_MODEL_HEADERS)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top/model -o $@ $(NOISE_MODEL_SOURCES)
 
 # output noise of the engine and blender models and of the double model with the blend in real
-# arithmetic, then the strap and shadow scene
+# arithmetic
 .PHONY: noise-model
 noise-model: $(NOISE_MODEL)
-	$(NOISE_MODEL) --check
+	$(NOISE_MODEL) --check --noise
+
+# a thin strap and a shadow patch over a converged background through the engine, shadow,
+# morphology and blender models
+.PHONY: strap-model
+strap-model: $(NOISE_MODEL)
+	$(NOISE_MODEL) --check --strap
+
+TEST_TARGETS += strap-model
 
 # results, classes and the expected video from the blender model, name: seed, widths, heights,
 # repeats, cut frames
