@@ -30,7 +30,9 @@ Models
        which the tracker's stimulus scripts take their expected gains
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
-       disagreement and noise figures
+       disagreement and noise figures. Its results also carry the matched
+       weight, ``near_rank0`` and the chroma means, which feed the blend in
+       real arithmetic of the denoise blender model
    * - block transaction model (``dv/top/model``)
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
@@ -47,6 +49,18 @@ Models
        designer, which gives the expected classes of ``test-shadow``. It
        agrees with the shadow classifier model on every pixel of the
        reference's own sets
+   * - denoise blender model (``dv/top/model/egb_denoise_model.cpp``)
+     - the output video of one frame from its engine results, ``near_rank0``
+       flags, clean classes and settings, written from `Denoise blender` by
+       an engineer who read neither the RTL nor the designer's reference:
+       trust, background candidate with its clamp, 5x5 sigma filter with its
+       tables, feather count, padding, mono, strength 0 to 15, the pairs
+       combined before a class marker and the completion of an open line. It
+       stops on a filtered value outside the values that took part. Beside
+       it, the same blend without rounding on the double-precision model's
+       results, and ``near_rank0`` from a fetched record and gain. It gives
+       the expected video of ``test-denoise-model`` and agrees with the
+       designer's reference on every beat of that reference's sets
    * - morphology reference (``dv/morph/morph_ref.py``)
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
@@ -114,6 +128,35 @@ Testbenches
      - random masks with shadow bits and padding, 3x3 and 5x5, widths 64,
        65, 130 and 3840, cut frames and edge cases against SciPy, and the
        drain and blanking bounds
+   * - ``test-denoise-model``
+     - denoise blender
+     - the designer's testbench with expected video from the denoise blender
+       model: random results and classes at widths 64, 66, 130 and 3840,
+       heights 32 and 33, padding, initialized pairs, confidence 127 and 128,
+       targets 0 and 4095, 43 cut frames (marker before the first pixel,
+       classes one short of and just enough for a pair, the latest cut
+       allowed, classes one pixel either side of a line end), a set with
+       every strength whose luma and chroma steps are exactly TH and TH + 1,
+       which fails when a kind of pixel or a feather count has none, and the
+       designer's sets with their expected video replaced by the model's.
+       Four faults planted in a copy of the model were each caught. A set
+       whose class markers follow a line end exactly is run on its own
+       (``test-denoise-model-line-end``) and fails
+   * - ``noise-model``
+     - engine and blender models
+     - output noise power on background relative to the input's, static
+       128x64 scene with 6 LSB noise at alpha 1/32, last 50 of 300 frames,
+       classes from the 3x3 morphology rule on the engine's ``fg``: the
+       fixed-point chain and the double-precision chain at strength 15
+       (target within 1.5 dB of 10 log10(alpha / (2 - alpha))) and at the
+       reset strength 8 (no target). Luma in mono and color, chroma in color
+   * - ``strap-model``
+     - engine, shadow, morphology and blender models
+     - a strap four pixels wide at luma 800 and a patch at 0.7 of the
+       background over a converged 500, 150 frames at strength 15 with 5x5
+       morphology: every strap pixel and every shadow-class pixel is sent
+       within TH (30) of its input, and no patch pixel is sent nearer 500
+       than 350
    * - ``sweep``
      - fixed-point model
      - precision sweep against the double model at alpha 1/16, 1/32, 1/256
@@ -278,9 +321,10 @@ The following cases belong to units or scenes that are not yet part of the
 release. They are kept here so that they are written with those units.
 
 * A thin bright strap over a converged background under 5x5 morphology must
-  stay visible in the denoised output.
-* Output noise on converged background at alpha 1/32 within 1.5 dB of the
-  EMA floor.
+  stay visible in the denoised output, and the output noise on converged
+  background at alpha 1/32 must lie within 1.5 dB of the EMA floor, checked
+  at the top. Both are measured on the models (``strap-model``,
+  ``noise-model``).
 * Morphology and shadow classes at the top level against the block model.
 * Zone and tile counts against the model, and the zone bank swap against an
   APB read.
