@@ -121,17 +121,20 @@ def denoise(frame):
     return out_luma, out_chroma
 
 
-def sent_pixels(width, height, mask_cut):
-    """Beats sent of a frame, completion included, for a class marker after mask_cut classes."""
+def combined_pixels(width, height, mask_cut):
+    """Pixels of the pairs combined before a class marker that follows mask_cut classes.
+
+    The pair whose odd pixel is n is combined once class n + W + 1 has been taken.
+    """
     if mask_cut < 0:
         return width * height
-    pairs = 0
-    for odd in range(1, width * height, 2):
-        if odd + width + 1 <= mask_cut - 1:
-            pairs += 1
-        else:
-            break
-    pixels = 2 * pairs
+    last_odd = mask_cut - width - 2
+    return 2 * max(0, (last_odd + 1) // 2)
+
+
+def sent_pixels(width, height, mask_cut):
+    """Beats sent of a frame, the completion of an open line included."""
+    pixels = combined_pixels(width, height, mask_cut)
     if pixels % width:
         pixels += width - pixels % width
     return pixels
@@ -215,13 +218,7 @@ def write_frame(out, frame, result_cut, mask_cut):
     width, height = frame["width"], frame["height"]
     out_luma, out_chroma = denoise(frame)
     sent = sent_pixels(width, height, mask_cut)
-    complete = 2 * (sent // 2)
-    if mask_cut >= 0:
-        pairs = 0
-        for odd in range(1, width * height, 2):
-            if odd + width + 1 <= mask_cut - 1:
-                pairs += 1
-        complete = 2 * pairs
+    complete = combined_pixels(width, height, mask_cut)
     flat_luma = out_luma.reshape(-1).copy()
     flat_chroma = out_chroma.reshape(-1).copy()
     flat_luma[complete:sent] = VOID_LUMA
@@ -267,6 +264,24 @@ def cut_points(rng, width, height):
     return result_cut, min(mask_cut, limit)
 
 
+def write_edge_cases(out, rng):
+    """Cuts that end the output at the start, middle and end of a line, each followed by a
+    complete frame."""
+    for width, height in ((64, 32), (130, 33)):
+        cases = [(0, 0), (5 * width, 0)]
+        for line in (3, 7):
+            for combined in (line * width, line * width + 2 * (width // 4), line * width + width - 2):
+                mask_cut = combined + width + 2
+                cases.append((mask_cut + width + 1 + int(rng.integers(0, 3 * width)), mask_cut))
+        cases.append((width * height - 1, width * height - width - 2))
+        for number, (result_cut, mask_cut) in enumerate(cases):
+            strength = (0, 7, 15)[number % 3]
+            frame = random_frame(rng, width, height, number % 2, strength)
+            write_frame(out, frame, result_cut, mask_cut)
+            frame = random_frame(rng, width, height, (number + 1) % 2, 15 - strength)
+            write_frame(out, frame, -1, -1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -276,9 +291,14 @@ def main():
     parser.add_argument("--repeat", type=int, default=1)
     parser.add_argument("--cuts", type=int, default=3)
     parser.add_argument("--strengths", default="0,7,15")
+    parser.add_argument("--edges", action="store_true", help="the fixed cut cases only")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
+    if args.edges:
+        with open(args.out, "w", encoding="ascii") as out:
+            write_edge_cases(out, rng)
+        return 0
     widths = [int(v) for v in args.widths.split(",")]
     heights = [int(v) for v in args.heights.split(",")]
     strengths = [int(v) for v in args.strengths.split(",")]

@@ -35,9 +35,13 @@ endef
 
 $(foreach set,$(DENOISE_SETS),$(eval $(call DENOISE_SET,$(subst :, ,$(set)))))
 
+$(DENOISE_BUILD)/edges.txt: dv/denoise/denoise_ref.py
+	mkdir -p $(DENOISE_BUILD)
+	$(DENOISE_PYTHON) dv/denoise/denoise_ref.py --out $@ --seed 7 --edges
+
 # every run goes ahead so that all failures are listed
 .PHONY: test-denoise
-test-denoise: $(DENOISE_BUILD)/harness/Vtb_denoise_top \
+test-denoise: $(DENOISE_BUILD)/harness/Vtb_denoise_top $(DENOISE_BUILD)/edges.txt \
     $(foreach set,$(DENOISE_SETS),$(DENOISE_BUILD)/$(word 1,$(subst :, ,$(set))).txt)
 	@status=0; \
 	for run in "small +seed=1 +res=70 +mask=70 +ready=70" \
@@ -45,6 +49,8 @@ test-denoise: $(DENOISE_BUILD)/harness/Vtb_denoise_top \
 	    "small +seed=9 +res=30 +mask=100 +ready=100" \
 	    "mixed +seed=2 +res=90 +mask=90 +ready=40 +verilator+rand+reset+2 +verilator+seed+2" \
 	    "mixed +seed=6 +res=100 +mask=100 +ready=100" \
+	    "edges +seed=7 +res=90 +mask=90 +ready=90 +verilator+rand+reset+2 +verilator+seed+7" \
+	    "edges +seed=8 +res=100 +mask=100 +ready=100" \
 	    "wide +seed=3 +res=80 +mask=80 +ready=80" "wide +seed=4 +res=100 +mask=100 +ready=100"; do \
 	  set -- $$run; set=$$1; shift; \
 	  echo "denoise $$set $$*"; \

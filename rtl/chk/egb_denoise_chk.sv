@@ -53,6 +53,9 @@ module egb_denoise_chk
   typedef struct packed {
     logic [COORD_W-1:0] width;
     logic [COORD_W-1:0] height;
+    logic               ended;
+    logic               complete;
+    logic [31:0]        results;
   } frame_t;
 
   typedef struct packed {
@@ -73,11 +76,17 @@ module egb_denoise_chk
   logic [FRAME_W-1:0] frame_tail_q;
   logic [FRAME_W-1:0] mask_head_q;
   logic [FRAME_W:0] frames_ahead_q;
+  // the length checks of the results read only the sizes
+  /* verilator lint_off UNUSEDSIGNAL */
   frame_t res_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
   frame_t mask_frame;
   logic res_open_q;
   logic [COORD_W-1:0] res_x_q;
   logic [COORD_W-1:0] res_line_q;
+  logic [31:0] res_count_q;
+  logic [31:0] mask_count_q;
+  logic [31:0] mask_results;
   logic mask_open_q;
   logic [COORD_W-1:0] mask_x_q;
   logic [COORD_W-1:0] mask_line_q;
@@ -108,6 +117,8 @@ module egb_denoise_chk
       mask_head_q <= '0;
       frames_ahead_q <= '0;
       res_open_q <= 1'b0;
+      res_count_q <= '0;
+      mask_count_q <= '0;
       res_x_q <= '0;
       res_line_q <= '0;
       mask_open_q <= 1'b0;
@@ -121,9 +132,24 @@ module egb_denoise_chk
       if (res_enter) begin
         frame_q[frame_tail_q] <= '{
             width: eng_snap[res_denoise_result.parity].cfg.width,
-            height: eng_snap[res_denoise_result.parity].cfg.height
+            height: eng_snap[res_denoise_result.parity].cfg.height,
+            ended: 1'b0,
+            complete: 1'b0,
+            results: '0
         };
         frame_tail_q <= frame_tail_q + 1'b1;
+      end
+      if (res_done) begin
+        frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].ended <= 1'b1;
+        frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].complete <= !res_denoise_result.cut;
+        frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].results <=
+            res_count_q + 32'(!res_denoise_result.cut);
+      end
+      if (res_take) begin
+        res_count_q <= res_done ? '0 : res_count_q + 1'b1;
+      end
+      if (mask_take) begin
+        mask_count_q <= mask_done ? '0 : mask_count_q + 1'b1;
       end
       if (mask_done) begin
         mask_head_q <= mask_head_q + 1'b1;
@@ -229,6 +255,16 @@ module egb_denoise_chk
       (mask_denoise_pix.line == mask_frame.height - 1'b1))) &&
       (mask_denoise_pix.cls != 2'd3))
   else $error("class out of raster order, or with a wrong length or code");
+
+  // a class only follows the results that it depends on
+  assign mask_results = mask_frame.ended ? mask_frame.results
+      : (((frames_ahead_q == 1) && res_open_q) ? res_count_q : mask_frame.results);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_take && (frames_ahead_q != '0) && !(mask_frame.ended && mask_frame.complete) |->
+      (mask_count_q + 32'(mask_frame.width) + 32'd1 < mask_results + 32'(mask_denoise_pix.cut))
+      || (mask_denoise_pix.cut && (mask_count_q == '0)))
+  else $error("class ahead of the results it depends on");
 
   assert property (@(posedge clk) disable iff (!rst_n) frames_ahead_q <= (FRAME_W + 1)'(FRAMES - 1))
   else $error("checker frame queue overflow");
