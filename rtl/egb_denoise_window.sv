@@ -113,6 +113,7 @@ module egb_denoise_window
   logic gap_q;
   logic [PENDING_W-1:0] pending_q;
   logic credit;
+  logic credit_q;
   logic pipe_empty_q;
   logic frame_ok;
   logic running_q;
@@ -297,7 +298,8 @@ module egb_denoise_window
   end
 
   // issue
-  assign credit = (32'(delay_count) + 32'(pending_q) + 2) <= DELAY_DEPTH;
+  // The credit is registered, so it keeps room for the step issued in the clock it was formed.
+  assign credit = credit_q;
   assign row_end = (col_q == last_col_q);
   assign in_even = !res_denoise_result.x[0];
   assign in_odd_ok = credit && !gap_q && (queue_count_q != '0) && even_valid_q
@@ -410,8 +412,10 @@ module egb_denoise_window
       drain_second_q <= 1'b0;
       gap_q <= 1'b0;
       pending_q <= '0;
+      credit_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      credit_q <= (32'(delay_count) + 32'(pending_q) + 4) <= DELAY_DEPTH;
       running_q <= 1'b1;
       gap_q <= issue_step || issue_cut || issue_flush;
       if (take_even) begin
