@@ -292,12 +292,24 @@ def main():
     parser.add_argument("--cuts", type=int, default=3)
     parser.add_argument("--strengths", default="0,7,15")
     parser.add_argument("--edges", action="store_true", help="the fixed cut cases only")
+    parser.add_argument("--runs", default="",
+                        help="width:height:count,... in this order and without cuts")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     if args.edges:
         with open(args.out, "w", encoding="ascii") as out:
             write_edge_cases(out, rng)
+        return 0
+    if args.runs:
+        with open(args.out, "w", encoding="ascii") as out:
+            number = 0
+            for run in args.runs.split(","):
+                width, height, count = (int(v) for v in run.split(":"))
+                for _ in range(count):
+                    strength = (0, 7, 15)[number % 3]
+                    write_frame(out, random_frame(rng, width, height, number % 2, strength), -1, -1)
+                    number += 1
         return 0
     widths = [int(v) for v in args.widths.split(",")]
     heights = [int(v) for v in args.heights.split(",")]

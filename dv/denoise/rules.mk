@@ -35,13 +35,20 @@ endef
 
 $(foreach set,$(DENOISE_SETS),$(eval $(call DENOISE_SET,$(subst :, ,$(set)))))
 
+# runs of one size for the drain and hold-off figures, width:height:count
+DENOISE_TIMING_RUNS := 3840:32:2,3840:33:1,130:33:3,64:32:3
+
+$(DENOISE_BUILD)/timing.txt: dv/denoise/denoise_ref.py
+	mkdir -p $(DENOISE_BUILD)
+	$(DENOISE_PYTHON) dv/denoise/denoise_ref.py --out $@ --seed 4 --runs $(DENOISE_TIMING_RUNS)
+
 $(DENOISE_BUILD)/edges.txt: dv/denoise/denoise_ref.py
 	mkdir -p $(DENOISE_BUILD)
 	$(DENOISE_PYTHON) dv/denoise/denoise_ref.py --out $@ --seed 7 --edges
 
 # every run goes ahead so that all failures are listed
 .PHONY: test-denoise
-test-denoise: $(DENOISE_BUILD)/harness/Vtb_denoise_top $(DENOISE_BUILD)/edges.txt \
+test-denoise: $(DENOISE_BUILD)/harness/Vtb_denoise_top $(DENOISE_BUILD)/edges.txt $(DENOISE_BUILD)/timing.txt \
     $(foreach set,$(DENOISE_SETS),$(DENOISE_BUILD)/$(word 1,$(subst :, ,$(set))).txt)
 	@status=0; \
 	for run in "small +seed=1 +res=70 +mask=70 +ready=70" \
@@ -51,7 +58,8 @@ test-denoise: $(DENOISE_BUILD)/harness/Vtb_denoise_top $(DENOISE_BUILD)/edges.tx
 	    "mixed +seed=6 +res=100 +mask=100 +ready=100" \
 	    "edges +seed=7 +res=90 +mask=90 +ready=90 +verilator+rand+reset+2 +verilator+seed+7" \
 	    "edges +seed=8 +res=100 +mask=100 +ready=100" \
-	    "wide +seed=3 +res=80 +mask=80 +ready=80" "wide +seed=4 +res=100 +mask=100 +ready=100"; do \
+	    "wide +seed=3 +res=80 +mask=80 +ready=80" "wide +seed=4 +res=100 +mask=100 +ready=100" \
+	    "timing +timing" "timing +timing +idle_gap"; do \
 	  set -- $$run; set=$$1; shift; \
 	  echo "denoise $$set $$*"; \
 	  $(DENOISE_BUILD)/harness/Vtb_denoise_top +file=$(DENOISE_BUILD)/$$set.txt "$$@" || status=1; \

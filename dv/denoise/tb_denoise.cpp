@@ -124,6 +124,8 @@ struct Options {
   int res_pct = 100;
   int mask_pct = 100;
   int ready_pct = 100;
+  bool timing = false;
+  bool idle_gap = false;
   uint64_t max_cycles = 400000000;
 };
 
@@ -169,6 +171,14 @@ class Bench {
   long out_pos_ = 0;
   bool in_line_ = false;
   std::size_t eof_pulses_ = 0;
+
+  // timing of the frame boundaries
+  std::vector<uint64_t> res_first_;
+  std::vector<uint64_t> res_last_;
+  std::vector<uint64_t> mask_first_;
+  std::vector<uint64_t> mask_last_;
+  std::vector<uint64_t> mask_ready_;
+  std::vector<uint64_t> eof_beat_;
   long beats_checked_ = 0;
   long lines_checked_ = 0;
   long blended_ = 0;
@@ -233,6 +243,10 @@ void Bench::drive_results() {
   }
   const Frame& frame = frames_[res_frame_];
   const int parity = static_cast<int>(res_frame_ & 1);
+  if (opt_.idle_gap && res_pos_ == 0 && !res_presenting_ && !dut_->idle) {
+    dut_->res_valid = 0;
+    return;
+  }
   if (!res_presenting_) {
     if (!chance(opt_.res_pct)) {
       dut_->res_valid = 0;
@@ -356,6 +370,7 @@ void Bench::check_output() {
          out_pos_ / frame.width, p.expect_luma, p.expect_chroma);
   }
   if (luma != p.luma || chroma != p.chroma) ++blended_;
+  if (out_pos_ + 1 == frame.sent) eof_beat_[out_frame_] = cycle_;
   ++beats_checked_;
   in_line_ = !dut_->out_tlast;
   if (dut_->out_tlast) ++lines_checked_;
@@ -365,6 +380,12 @@ void Bench::check_output() {
 
 bool Bench::run() {
   dut_ = new Vtb_denoise_top(&context_);
+  res_first_.assign(frames_.size(), 0);
+  res_last_.assign(frames_.size(), 0);
+  mask_first_.assign(frames_.size(), 0);
+  mask_last_.assign(frames_.size(), 0);
+  mask_ready_.assign(frames_.size(), 0);
+  eof_beat_.assign(frames_.size(), 0);
   dut_->rst_n = 0;
   dut_->res_valid = 0;
   dut_->mask_valid = 0;
@@ -384,6 +405,11 @@ bool Bench::run() {
     dut_->eval();
     const bool res_take = dut_->res_valid && dut_->res_ready;
     const bool mask_take = dut_->mask_valid && dut_->mask_ready;
+    // the first clock after a frame's last class at which the next frame's first class would go in
+    if (mask_frame_ > 0 && mask_frame_ < frames_.size() && mask_pos_ == 0 &&
+        mask_ready_[mask_frame_] == 0 && dut_->mask_ready && !dut_->mask_cut) {
+      mask_ready_[mask_frame_] = cycle_;
+    }
     check_output();
     // idle only once every frame taken on both inputs has left the port
     if (dut_->idle && (res_pos_ != 0 || mask_pos_ != 0 || res_frame_ != mask_frame_ ||
@@ -396,7 +422,11 @@ bool Bench::run() {
     if (res_take) {
       res_presenting_ = false;
       const Frame& frame = frames_[res_frame_];
-      if (res_pos_ == 0) spoil_snapshot(static_cast<int>(res_frame_ & 1));
+      if (res_pos_ == 0) {
+        spoil_snapshot(static_cast<int>(res_frame_ & 1));
+        res_first_[res_frame_] = cycle_;
+      }
+      res_last_[res_frame_] = cycle_;
       if (res_pos_ >= frame.results() || res_pos_ + 1 == frame.pixels_total()) {
         ++res_frame_;
         res_pos_ = 0;
@@ -407,6 +437,8 @@ bool Bench::run() {
     if (mask_take) {
       mask_presenting_ = false;
       const Frame& frame = frames_[mask_frame_];
+      if (mask_pos_ == 0) mask_first_[mask_frame_] = cycle_;
+      mask_last_[mask_frame_] = cycle_;
       if (mask_pos_ >= frame.classes() || mask_pos_ + 1 == frame.pixels_total()) {
         ++mask_frame_;
         mask_pos_ = 0;
@@ -435,6 +467,36 @@ bool Bench::run() {
   }
   if (errors_ == 0 && !dut_->idle) fail("not idle at the end");
 
+  // drain and hold-off figures of the specification, both inputs and the port running freely
+  if (opt_.timing) {
+    for (std::size_t f = 0; f < frames_.size(); ++f) {
+      const Frame& frame = frames_[f];
+      if (frame.result_cut >= 0 || frame.mask_cut >= 0) continue;
+      const long width = frame.width;
+      // the bound holds for a frame whose classes find the output done with the frame before
+      const uint64_t drain = eof_beat_[f] - mask_last_[f];
+      const bool alone = f == 0 || eof_beat_[f - 1] < mask_first_[f];
+      std::printf("frame %zu %dx%d: end of frame beat %" PRIu64 " clocks after the last class",
+                  f, frame.width, frame.height, drain);
+      if (alone) {
+        std::printf(" (limit %ld)", 2 * width + 64);
+        if (static_cast<long>(drain) > 2 * width + 64) fail("frame %zu: end of frame too late", f);
+      }
+      if (f + 1 < frames_.size() && !opt_.idle_gap) {
+        const uint64_t res_gap = res_first_[f + 1] - res_last_[f];
+        const uint64_t mask_gap = mask_ready_[f + 1] - mask_last_[f];
+        std::printf(", next results after %" PRIu64 " (limit %ld), next classes after %" PRIu64
+                    " (limit %ld)",
+                    res_gap, 2 * width + 32, mask_gap, width + 32);
+        if (static_cast<long>(res_gap) > 2 * width + 32) fail("frame %zu: results held too long", f + 1);
+        if (mask_ready_[f + 1] == 0 || static_cast<long>(mask_gap) > width + 32) {
+          fail("frame %zu: classes held too long", f + 1);
+        }
+      }
+      std::printf("\n");
+    }
+  }
+
   dut_->final();
   delete dut_;
   std::printf("%zu frames, %ld beats and %ld lines checked (%ld changed by the blend), %" PRIu64
@@ -461,6 +523,10 @@ int main(int argc, char** argv) {
       opt.mask_pct = std::atoi(arg + 6);
     } else if (std::strncmp(arg, "+ready=", 7) == 0) {
       opt.ready_pct = std::atoi(arg + 7);
+    } else if (std::strcmp(arg, "+timing") == 0) {
+      opt.timing = true;
+    } else if (std::strcmp(arg, "+idle_gap") == 0) {
+      opt.idle_gap = true;
     } else {
       std::fprintf(stderr, "unknown argument %s\n", arg);
       return 2;
