@@ -581,23 +581,23 @@ Alignment
 
 The results of a frame arrive first. The candidates of the pair whose odd
 pixel is n = y * W + 2k + 1 are formed once the result of pixel n + 2W + 2
-has been taken, which is the pair to its lower right two lines down, or of
-pixel n + 2W for the last pair of a line. The candidates of the last two
-lines are formed after the frame's last result from the unit's own line
-buffers, without further input. Each pair's candidates enter the delay line
-in raster order.
+has been taken. That is the odd pixel of the pair to its lower right two
+lines down, or of the first pair of the line after that for the last pair of
+a line. The candidates of the last two lines are formed after the frame's
+last result from the unit's own line buffers, without further input. Each
+pair's candidates enter the delay line in raster order.
 
 The classes arrive later. The pair whose odd pixel is n is combined once the
-class of pixel n + W + 1 has been taken, or of pixel n + W for the last pair
-of a line, and the pairs of the last line after the frame's last class
-(``eof``). A pair is combined with the two candidates at the head of the
-delay line. Both streams are in raster order and carry the same frames, so
+class of pixel n + W + 1 has been taken, which is (2k + 2, y + 1), or
+(0, y + 2) for the last pair of a line. The pairs of the last line are
+combined after the frame's last class (``eof``). A pair is combined with the
+two candidates at the head of the delay line. Both streams are in raster order and carry the same frames, so
 the i-th pair combined in a frame meets the i-th pair of candidates of that
 frame, and its x and line agree with theirs.
 
 The delay line holds ``DELAY_DEPTH`` = 9 * ``MAX_WIDTH`` candidates (34,560).
-The unit lowers ``denoise_res_ready`` only while it is full, or while it
-finishes the previous frame's candidates. With the classes lagging the
+The unit lowers ``denoise_res_ready`` only while it is nearly full, or while
+it finishes the previous frame's candidates. With the classes lagging the
 results by L pixels, it holds about L - W candidates, so the results are
 never held for lack of room while L stays below 9 * ``MAX_WIDTH`` + W. The
 chain's lag at 5x5 is at most about 9W + 450 pixels.
@@ -654,9 +654,10 @@ in 2W clocks, and it takes the first result of the next frame once they are
 formed: with the delay line not full, at most 2W + 32 clocks after the last
 result was taken. After a frame's last class it combines the last line in W
 clocks and takes the next frame's first class at most W + 32 clocks after
-the last one. With ``m_axis_video_tready`` held high, the ``eof`` beat is
-taken at most 2W + 64 clocks after the last class, because the last line is
-combined and then sent whole.
+the last one. With ``m_axis_video_tready`` held high, and the previous frame's
+output finished before the frame's first class, the ``eof`` beat is taken at
+most 2W + 64 clocks after the last class, because the last line is combined
+and then sent whole.
 
 The whole chain holds the engine's results at a frame boundary for at most
 the sum of the units' figures: the shadow classifier's W + 32 clocks, the
@@ -804,8 +805,10 @@ Memories
        ``elig``), six to a 256-bit word, 5,760 words. An entry with padding
        and ``elig`` both set is the end marker of a cut frame.
    * - class lines
-     - ``MAX_WIDTH``/64 words of 128 bits, the background bits of the two
-       lines above the incoming one
+     - ``MAX_WIDTH``/16 words of 32 bits, the background bits of the two
+       lines above the incoming one, for sixteen columns. Short words keep
+       the reads of a line behind the writes of the line before at a width
+       of 64.
    * - output lines
      - 2 * ceil(``MAX_WIDTH``/11) + 4 words (704) of eleven 23-bit beats (Y,
        C, ``tuser``, ``tlast`` and end of frame). Every line starts a new
