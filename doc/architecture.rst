@@ -279,3 +279,47 @@ products, the two compares, and the class into a 16-entry output FIFO. Steps
 issue only while the FIFO has room for every output in flight, so the
 pipeline itself never stalls. A frame's first beat waits until the previous
 frame has left the pipeline, because the frame settings are single registers.
+
+Denoise blender
+---------------
+
+``egb_denoise`` has a result side and a class side that meet at a delay
+line. ``egb_denoise_window`` takes the results in pairs: the even pixel waits
+in a hold register until its odd partner arrives, and the pair is one window
+step. At most one step is issued every second clock, so the single-port line
+buffer (one 252-bit word per pair column, eight fakeram7_256x256) is read
+once and written once per step, the reads running up to two words ahead and
+the writes taking the port first. A step shifts its column into a window of
+three pair columns and hands the pair of centers two lines up to the filter,
+one pixel per clock. The step that starts a line closes the last pair of the
+line before with an outside column, and the drain issues two lines of steps
+without input.
+
+The background candidates of the incoming pair take eight stages beside the
+step (trust, weights, complements, products, sums, rounding, saturation) and
+are written into the step's word at the end, so they travel two lines with
+the samples. The spatial filter takes fourteen stages: differences, the
+threshold and the weighted terms, five levels of the adder tree, the
+reciprocal table, the product, its rounding, the strength products, their sum
+and the final rounding. The delay line is an ``egb_input_fifo`` of 42-bit
+entries, six to a word, 5,760 words in 23 fakeram7_256x256. The window issues
+a step only while the delay line has room for everything in flight, from a
+credit registered a clock ahead.
+
+``egb_denoise_mask`` keeps the background bits of two lines in sixteen-column
+words (two fakeram7_128x64), forms a column count per class, and after three
+more stages the feather weight of each pair it closes. Pairs wait in an
+eight-entry queue. ``egb_denoise_mix`` takes a pair and its two candidates,
+the even one first, and issues the even pixel in the clock it takes the odd
+candidate and the odd pixel in the next, through four stages of products,
+sums and rounding. A cut pair makes it discard candidates up to the end
+marker and then send the completion of an open line. ``egb_denoise_out`` packs
+eleven beats to a word, each line from a new word, into 704 words (three
+fakeram7_256x256), and starts a line only when the word holding its
+``tlast`` has been written.
+
+``make synth-unit UNIT=egb_denoise`` meets 360 MHz at the slow corner with
+113 ps to spare by the layout estimate, with 44,835 cells, 10,696 registers,
+34 fakeram7_256x256 and two fakeram7_128x64. Its latest path runs from the
+result input's delay of 700 ps through the input ready to the window's count
+of candidates in flight.

@@ -41,6 +41,14 @@ Models
        written by the classifier's designer, so a misreading of the
        specification shared by both would pass. The block model checks the
        classifier at the top level once it is connected there.
+   * - denoise reference (``dv/denoise/denoise_ref.py``)
+     - a NumPy computation of the denoise blender's background and spatial
+       candidates, feather weights, blend and cut-frame output from the rules
+       of `Denoise blender`, used by the blender's own testbench. It was
+       written by the blender's designer, so a misreading of the
+       specification shared by both would pass. The block model written by a
+       verifier is the independent check once the blender is connected at
+       the top.
    * - morphology reference (``dv/morph/morph_ref.py``)
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
@@ -95,6 +103,16 @@ Testbenches
      - random masks with shadow bits and padding, 3x3 and 5x5, widths 64,
        65, 130 and 3840, cut frames and edge cases against SciPy, and the
        drain and blanking bounds
+   * - ``test-denoise``
+     - denoise blender
+     - random results and clean classes with padding, straps, foreground
+       and shadow blobs, widths 64, 130 and 3840, heights 32 and 33,
+       strength 0, 7 and 15, mono and color, random valid and ready on both
+       inputs and on the port, classes held back only by the results they
+       depend on, cut frames whose output ends at the start, middle and end
+       of a line or before the first pixel, back-to-back frames, a check in
+       every clock that a started line goes on at one pixel per clock, and
+       the drain and hold-off bounds
    * - ``sweep``
      - fixed-point model
      - precision sweep against the double model at alpha 1/16, 1/32, 1/256
