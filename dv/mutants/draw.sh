@@ -1,5 +1,7 @@
 #!/bin/bash
-# draw.sh UNIT COUNT SEED TEST FILES... : appends COUNT new rows for UNIT to mutants.tsv
+# draw.sh UNIT COUNT SEED TEST FILES... : appends COUNT new rows for UNIT to mutants.tsv,
+# half of them on control lines, or all of one kind with KIND=control or KIND=data.
+# A line that a row already holds is not drawn again.
 set -eu
 unit=$1
 count=$2
@@ -15,9 +17,17 @@ seeded() {
 
 candidates=$(mktemp)
 trap 'rm -f "$candidates" "$candidates".*' EXIT
-python3 "$here/mutate.py" candidates "$@" >"$candidates"
+python3 "$here/mutate.py" candidates "$@" | python3 "$here/mutate.py" fresh "$table" >"$candidates"
 
-half=$((count / 2))
-grep '	control	' "$candidates" | shuf -n "$half" --random-source=<(seeded "$seed-control") >"$candidates.control" || true
-grep '	data	' "$candidates" | shuf -n "$((count - half))" --random-source=<(seeded "$seed-data") >"$candidates.data" || true
+case "${KIND:-}" in
+  "") control=$((count / 2)) ;;
+  control) control=$count ;;
+  data) control=0 ;;
+  *)
+    echo "KIND must be control, data or unset" >&2
+    exit 1
+    ;;
+esac
+grep '	control	' "$candidates" | shuf -n "$control" --random-source=<(seeded "$seed-control") >"$candidates.control" || true
+grep '	data	' "$candidates" | shuf -n "$((count - control))" --random-source=<(seeded "$seed-data") >"$candidates.data" || true
 cat "$candidates.control" "$candidates.data" | python3 "$here/mutate.py" rows "$unit" "$test_target" "$table"
