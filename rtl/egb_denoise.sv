@@ -7,23 +7,23 @@ module egb_denoise
     parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          res_denoise_valid,
-    output logic                          denoise_res_ready,
-    input  egb_result_t                   res_denoise_result,
-    input  logic                          res_denoise_near,
-    input  logic                          mask_denoise_valid,
-    output logic                          denoise_mask_ready,
-    input  egb_mask_pix_t                 mask_denoise_pix,
-    input  egb_snap_t         [      1:0] eng_snap,
-    output logic                          m_axis_video_tvalid,
-    input  logic                          m_axis_video_tready,
-    output logic              [AXIS_DATA_W-1:0] m_axis_video_tdata,
-    output logic                          m_axis_video_tuser,
-    output logic                          m_axis_video_tlast,
-    output logic                          denoise_fc_eof,
-    output logic                          denoise_idle
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            res_denoise_valid,
+    output logic                            denoise_res_ready,
+    input  egb_result_t                     res_denoise_result,
+    input  logic                            res_denoise_near,
+    input  logic                            mask_denoise_valid,
+    output logic                            denoise_mask_ready,
+    input  egb_mask_pix_t                   mask_denoise_pix,
+    input  egb_snap_t     [            1:0] eng_snap,
+    output logic                            m_axis_video_tvalid,
+    input  logic                            m_axis_video_tready,
+    output logic          [AXIS_DATA_W-1:0] m_axis_video_tdata,
+    output logic                            m_axis_video_tuser,
+    output logic                            m_axis_video_tlast,
+    output logic                            denoise_fc_eof,
+    output logic                            denoise_idle
 );
 
   localparam int unsigned DELAY_DEPTH = 9 * MAX_WIDTH;

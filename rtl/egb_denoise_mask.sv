@@ -197,7 +197,7 @@ module egb_denoise_mask
       last_x_q <= COORD_W'(MIN_WIDTH - 1);
       pending_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q   <= state_d;
       running_q <= 1'b1;
       if (issue_pixel && mask_denoise_pix.eol) begin
         last_x_q <= col_q;

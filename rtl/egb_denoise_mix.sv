@@ -2,26 +2,26 @@ module egb_denoise_mix
   import egb_pkg::*;
   import egb_denoise_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      mask_mix_valid,
-    output logic                      mix_mask_ready,
-    input  egb_denoise_pair_t         mask_mix_pair,
-    input  logic                      delay_mix_valid,
-    output logic                      mix_delay_ready,
-    input  egb_denoise_cand_t         delay_mix_cand,
-    input  logic                      out_mix_room,
-    input  logic                      out_mix_empty,
-    output logic                      mix_out_valid,
-    output egb_denoise_beat_t         mix_out_beat,
-    output logic                      mix_out_cut_eof,
-    output logic                      mix_idle,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            mask_mix_valid,
+    output logic                            mix_mask_ready,
+    input  egb_denoise_pair_t               mask_mix_pair,
+    input  logic                            delay_mix_valid,
+    output logic                            mix_delay_ready,
+    input  egb_denoise_cand_t               delay_mix_cand,
+    input  logic                            out_mix_room,
+    input  logic                            out_mix_empty,
+    output logic                            mix_out_valid,
+    output egb_denoise_beat_t               mix_out_beat,
+    output logic                            mix_out_cut_eof,
+    output logic                            mix_idle,
     // pair and candidates as they meet, for the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
-    output logic                      mix_meet,
-    output logic        [COORD_W-1:0] mix_meet_x,
-    output logic        [COORD_W-1:0] mix_meet_line,
-    output logic                      mix_meet_marker
+    output logic                            mix_meet,
+    output logic              [COORD_W-1:0] mix_meet_x,
+    output logic              [COORD_W-1:0] mix_meet_line,
+    output logic                            mix_meet_marker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 

@@ -7,19 +7,19 @@ module egb_denoise_out
     parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          mix_out_valid,
-    input  egb_denoise_beat_t             mix_out_beat,
-    input  logic                          mix_out_cut_eof,
-    output logic                          out_mix_room,
-    output logic                          out_mix_empty,
-    output logic                          m_axis_video_tvalid,
-    input  logic                          m_axis_video_tready,
-    output logic        [AXIS_DATA_W-1:0] m_axis_video_tdata,
-    output logic                          m_axis_video_tuser,
-    output logic                          m_axis_video_tlast,
-    output logic                          denoise_fc_eof
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                mix_out_valid,
+    input  egb_denoise_beat_t                   mix_out_beat,
+    input  logic                                mix_out_cut_eof,
+    output logic                                out_mix_room,
+    output logic                                out_mix_empty,
+    output logic                                m_axis_video_tvalid,
+    input  logic                                m_axis_video_tready,
+    output logic              [AXIS_DATA_W-1:0] m_axis_video_tdata,
+    output logic                                m_axis_video_tuser,
+    output logic                                m_axis_video_tlast,
+    output logic                                denoise_fc_eof
 );
 
   localparam int unsigned LINE_WORDS = (MAX_WIDTH + OUT_BEATS - 1) / OUT_BEATS;
@@ -104,7 +104,7 @@ module egb_denoise_out
       rd_inflight_q <= rd_req;
       queue_count_q <= queue_count_q + 2'(rd_inflight_q) - 2'(queue_pop);
       if (take) begin
-        index_q <= queue_pop ? '0 : index_q + 1'b1;
+        index_q   <= queue_pop ? '0 : index_q + 1'b1;
         in_line_q <= !head.tlast;
       end
       denoise_fc_eof <= (take && head.eof) || mix_out_cut_eof;

@@ -9,22 +9,22 @@ module egb_denoise_window
     parameter int unsigned DELAY_DEPTH = 9 * MAX_WIDTH,
     localparam int unsigned DELAY_COUNT_W = $clog2(DELAY_DEPTH + 1)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 res_denoise_valid,
-    output logic                                 denoise_res_ready,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  res_denoise_valid,
+    output logic                                  denoise_res_ready,
     // position, zone and class fields are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_result_t                          res_denoise_result,
-    input  logic                                 res_denoise_near,
-    input  egb_snap_t         [             1:0] eng_snap,
+    input  egb_result_t                           res_denoise_result,
+    input  logic                                  res_denoise_near,
+    input  egb_snap_t         [              1:0] eng_snap,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [DELAY_COUNT_W-1:0] delay_count,
-    output logic                                 window_delay_valid,
-    output egb_denoise_cand_t                    window_delay_cand,
+    output logic                                  window_delay_valid,
+    output egb_denoise_cand_t                     window_delay_cand,
     output logic              [      COORD_W-1:0] window_delay_x,
     output logic              [      COORD_W-1:0] window_delay_line,
-    output logic                                 window_idle
+    output logic                                  window_idle
 );
 
   localparam int unsigned RAM_DEPTH = (MAX_WIDTH + 1) / 2;
@@ -82,10 +82,10 @@ module egb_denoise_window
 
   // background lane of the write path
   typedef struct packed {
-    logic                  write;
-    logic [ADDR_W-1:0]     addr;
-    egb_denoise_word_t     word;
-    pixel_t [1:0]          pix;
+    logic              write;
+    logic [ADDR_W-1:0] addr;
+    egb_denoise_word_t word;
+    pixel_t [1:0]      pix;
   } bg_step_t;
 
   localparam column_t COLUMN_OUTSIDE = column_t'({{10{OUTSIDE}}, 42'd0});
@@ -486,9 +486,9 @@ module egb_denoise_window
     end
   end
 
-  assign ram_req = wr_valid_q || rd_req;
+  assign ram_req   = wr_valid_q || rd_req;
   assign ram_write = wr_valid_q;
-  assign ram_addr = wr_valid_q ? wr_addr_q : rd_word_q;
+  assign ram_addr  = wr_valid_q ? wr_addr_q : rd_word_q;
 
   egb_ram_1p #(
       .WIDTH(WORD_W),
@@ -516,9 +516,9 @@ module egb_denoise_window
   always_ff @(posedge clk) begin
     if (issue_step) begin
       bg_step_q[0].write <= 1'b1;
-      bg_step_q[0].addr <= ADDR_W'(col_q);
-      bg_step_q[0].word <= word_back;
-      bg_step_q[0].pix <= '0;
+      bg_step_q[0].addr  <= ADDR_W'(col_q);
+      bg_step_q[0].word  <= word_back;
+      bg_step_q[0].pix   <= '0;
       if (issue_pixel) begin
         bg_step_q[0].pix <= {pixel_in, even_q};
       end
@@ -560,7 +560,7 @@ module egb_denoise_window
   // stage 3: complements, chroma weight
   always_ff @(posedge clk) begin
     if (bg_valid_q[3]) begin
-      elig4_q <= elig3_q;
+      elig4_q   <= elig3_q;
       weight4_q <= weight3_q;
       for (int side = 0; side < 2; side++) begin
         weight_inv4_q[side] <= Q16_ONE - weight3_q[side];
@@ -574,7 +574,7 @@ module egb_denoise_window
     if (bg_valid_q[4]) begin
       elig5_q <= elig4_q;
       for (int side = 0; side < 2; side++) begin
-        luma_own5_q[side] <= {bg_step_q[3].pix[side].luma, 2'b00} * weight_inv4_q[side];
+        luma_own5_q[side]  <= {bg_step_q[3].pix[side].luma, 2'b00} * weight_inv4_q[side];
         luma_mean5_q[side] <= bg_step_q[3].pix[side].target * weight4_q[side];
       end
       chroma_weight5_q <= chroma_weight4_q;
@@ -619,8 +619,8 @@ module egb_denoise_window
   // stage 8: saturation and the line buffer write
   always_comb begin
     for (int side = 0; side < 2; side++) begin
-      bg_new[side].elig = elig8_q[side];
-      bg_new[side].luma = luma_bg8_q[side][PIX_W] ? PIX_MAX : luma_bg8_q[side][PIX_W-1:0];
+      bg_new[side].elig   = elig8_q[side];
+      bg_new[side].luma   = luma_bg8_q[side][PIX_W] ? PIX_MAX : luma_bg8_q[side][PIX_W-1:0];
       bg_new[side].chroma = chroma_bg8_q[side][PIX_W] ? PIX_MAX : chroma_bg8_q[side][PIX_W-1:0];
     end
   end
@@ -696,9 +696,9 @@ module egb_denoise_window
     if (valid_q[1]) begin
       for (int row = 0; row < WIN; row++) begin
         for (int col = 0; col < WIN; col++) begin
-          luma_diff2_q[row*WIN+col] <= DIFF_W'(win1_q[row][col].luma) - DIFF_W'(win1_q[2][2].luma);
+          luma_diff2_q[row*WIN+col]  <= DIFF_W'(win1_q[row][col].luma) - DIFF_W'(win1_q[2][2].luma);
           luma_value2_q[row*WIN+col] <= win1_q[row][col].luma;
-          luma_pad2_q[row*WIN+col] <= win1_q[row][col].pad;
+          luma_pad2_q[row*WIN+col]   <= win1_q[row][col].pad;
         end
         for (int col = 0; col < 3; col++) begin
           chroma_diff2_q[row*3+col] <= DIFF_W'(win1_q[row][2*col].chroma)
@@ -718,24 +718,30 @@ module egb_denoise_window
     if (valid_q[2]) begin
       for (int row = 0; row < WIN; row++) begin
         for (int col = 0; col < WIN; col++) begin
-          if (!luma_pad2_q[row*WIN+col] && ($signed(luma_diff2_q[row*WIN+col]) <= thresh_pos)
-              && ($signed(luma_diff2_q[row*WIN+col]) >= thresh_neg)) begin
+          if (!luma_pad2_q[row*WIN+col] && ($signed(
+                  luma_diff2_q[row*WIN+col]
+              ) <= thresh_pos) && ($signed(
+                  luma_diff2_q[row*WIN+col]
+              ) >= thresh_neg)) begin
             luma_term3_q[row*WIN+col] <= VALUE_SUM_W'(luma_value2_q[row*WIN+col]) << TAP_SHIFT[row][col];
             luma_tap3_q[row*WIN+col] <= TAP_SUM_W'(1) << TAP_SHIFT[row][col];
           end else begin
             luma_term3_q[row*WIN+col] <= '0;
-            luma_tap3_q[row*WIN+col] <= '0;
+            luma_tap3_q[row*WIN+col]  <= '0;
           end
         end
         for (int col = 0; col < 3; col++) begin
-          if (!chroma_pad2_q[row*3+col] && ($signed(chroma_diff2_q[row*3+col]) <= thresh_pos)
-              && ($signed(chroma_diff2_q[row*3+col]) >= thresh_neg)) begin
+          if (!chroma_pad2_q[row*3+col] && ($signed(
+                  chroma_diff2_q[row*3+col]
+              ) <= thresh_pos) && ($signed(
+                  chroma_diff2_q[row*3+col]
+              ) >= thresh_neg)) begin
             chroma_term3_q[row*3+col] <= VALUE_SUM_W'(chroma_value2_q[row*3+col])
                 << TAP_SHIFT[row][2*col];
             chroma_tap3_q[row*3+col] <= TAP_SUM_W'(1) << TAP_SHIFT[row][2*col];
           end else begin
             chroma_term3_q[row*3+col] <= '0;
-            chroma_tap3_q[row*3+col] <= '0;
+            chroma_tap3_q[row*3+col]  <= '0;
           end
         end
       end
@@ -821,7 +827,7 @@ module egb_denoise_window
   // stage 10: weighted mean
   always_ff @(posedge clk) begin
     if (valid_q[9]) begin
-      luma_product10_q <= luma_sum9_q * luma_recip9_q;
+      luma_product10_q   <= luma_sum9_q * luma_recip9_q;
       chroma_product10_q <= chroma_sum9_q * chroma_recip9_q;
     end
   end
@@ -829,7 +835,7 @@ module egb_denoise_window
   // stage 11: mean rounded to Q10.2
   always_ff @(posedge clk) begin
     if (valid_q[10]) begin
-      luma_filt11_q <= FILT_W'(rne(luma_product10_q, RECIP_SHIFT));
+      luma_filt11_q   <= FILT_W'(rne(luma_product10_q, RECIP_SHIFT));
       chroma_filt11_q <= FILT_W'(rne(chroma_product10_q, RECIP_SHIFT));
     end
   end
@@ -837,7 +843,7 @@ module egb_denoise_window
   // stage 12: strength products
   always_ff @(posedge clk) begin
     if (valid_q[11]) begin
-      luma_own12_q <= {center_q[10].luma, 2'b00} * strength_inv_q;
+      luma_own12_q  <= {center_q[10].luma, 2'b00} * strength_inv_q;
       luma_filt12_q <= luma_filt11_q * strength_q;
       if (color_q) begin
         chroma_own12_q  <= {center_q[10].chroma, 2'b00} * strength_inv_q;

@@ -8,41 +8,41 @@ module egb_denoise_chk
     parameter int unsigned DELAY_COUNT_W = 16,
     parameter int unsigned PAIR_COUNT_W  = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 res_denoise_valid,
-    input logic                                 denoise_res_ready,
-    input egb_result_t                          res_denoise_result,
-    input logic                                 mask_denoise_valid,
-    input logic                                 denoise_mask_ready,
-    input egb_mask_pix_t                        mask_denoise_pix,
-    input egb_snap_t         [             1:0] eng_snap,
-    input logic                                 m_axis_video_tvalid,
-    input logic                                 m_axis_video_tready,
-    input logic              [ AXIS_DATA_W-1:0] m_axis_video_tdata,
-    input logic                                 m_axis_video_tuser,
-    input logic                                 m_axis_video_tlast,
-    input logic                                 denoise_idle,
-    input logic                                 window_delay_valid,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  res_denoise_valid,
+    input logic                                  denoise_res_ready,
+    input egb_result_t                           res_denoise_result,
+    input logic                                  mask_denoise_valid,
+    input logic                                  denoise_mask_ready,
+    input egb_mask_pix_t                         mask_denoise_pix,
+    input egb_snap_t         [              1:0] eng_snap,
+    input logic                                  m_axis_video_tvalid,
+    input logic                                  m_axis_video_tready,
+    input logic              [  AXIS_DATA_W-1:0] m_axis_video_tdata,
+    input logic                                  m_axis_video_tuser,
+    input logic                                  m_axis_video_tlast,
+    input logic                                  denoise_idle,
+    input logic                                  window_delay_valid,
     // only the marker bits of a candidate are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input egb_denoise_cand_t                    window_delay_cand,
+    input egb_denoise_cand_t                     window_delay_cand,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              [     COORD_W-1:0] window_delay_x,
-    input logic              [     COORD_W-1:0] window_delay_line,
-    input logic                                 delay_full,
+    input logic              [      COORD_W-1:0] window_delay_x,
+    input logic              [      COORD_W-1:0] window_delay_line,
+    input logic                                  delay_full,
     input logic              [DELAY_COUNT_W-1:0] delay_count,
-    input logic                                 mix_meet,
-    input logic              [     COORD_W-1:0] mix_meet_x,
-    input logic              [     COORD_W-1:0] mix_meet_line,
-    input logic                                 mix_meet_marker,
-    input logic                                 mix_delay_ready,
-    input logic                                 delay_mix_valid,
+    input logic                                  mix_meet,
+    input logic              [      COORD_W-1:0] mix_meet_x,
+    input logic              [      COORD_W-1:0] mix_meet_line,
+    input logic                                  mix_meet_marker,
+    input logic                                  mix_delay_ready,
+    input logic                                  delay_mix_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic              [      CAND_W-1:0] delay_mix_data,
+    input logic              [       CAND_W-1:0] delay_mix_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                 mask_pair_valid,
-    input logic                                 pair_push_ready
+    input logic                                  mask_pair_valid,
+    input logic                                  pair_push_ready
 );
 
   localparam int unsigned FRAMES = 32;
@@ -101,15 +101,15 @@ module egb_denoise_chk
   // output lines
   logic out_in_line_q;
 
-  assign res_take = res_denoise_valid && denoise_res_ready;
-  assign mask_take = mask_denoise_valid && denoise_mask_ready;
-  assign out_take = m_axis_video_tvalid && m_axis_video_tready;
-  assign res_enter = res_take && !res_open_q;
-  assign res_done = res_take && (res_denoise_result.cut || res_denoise_result.eof);
-  assign mask_done = mask_take && (mask_denoise_pix.cut || mask_denoise_pix.eof);
-  assign res_frame = frame_q[frame_tail_q-1'b1];
+  assign res_take   = res_denoise_valid && denoise_res_ready;
+  assign mask_take  = mask_denoise_valid && denoise_mask_ready;
+  assign out_take   = m_axis_video_tvalid && m_axis_video_tready;
+  assign res_enter  = res_take && !res_open_q;
+  assign res_done   = res_take && (res_denoise_result.cut || res_denoise_result.eof);
+  assign mask_done  = mask_take && (mask_denoise_pix.cut || mask_denoise_pix.eof);
+  assign res_frame  = frame_q[frame_tail_q-1'b1];
   assign mask_frame = frame_q[mask_head_q];
-  assign slot_head = slot_q[slot_head_q];
+  assign slot_head  = slot_q[slot_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,8 +140,8 @@ module egb_denoise_chk
         frame_tail_q <= frame_tail_q + 1'b1;
       end
       if (res_done) begin
-        frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].ended <= 1'b1;
-        frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].complete <= !res_denoise_result.cut;
+        frame_q[res_enter?frame_tail_q : frame_tail_q-1'b1].ended <= 1'b1;
+        frame_q[res_enter?frame_tail_q : frame_tail_q-1'b1].complete <= !res_denoise_result.cut;
         frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].results <=
             res_count_q + 32'(!res_denoise_result.cut);
       end
@@ -277,8 +277,7 @@ module egb_denoise_chk
       (32'(delay_count) == 32'(slot_count_q)) && (32'(delay_count) <= DELAY_DEPTH))
   else $error("delay line count differs from the candidates pushed and taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mix_delay_ready |-> delay_mix_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mix_delay_ready |-> delay_mix_valid)
   else $error("candidate taken from an empty delay line");
 
   // alignment, the pair and its candidates agree on x and line
