@@ -179,6 +179,7 @@ class Bench {
   std::vector<uint64_t> mask_last_;
   std::vector<uint64_t> mask_ready_;
   std::vector<uint64_t> eof_beat_;
+  std::vector<uint64_t> inner_stalls_;
   long beats_checked_ = 0;
   long lines_checked_ = 0;
   long blended_ = 0;
@@ -386,6 +387,7 @@ bool Bench::run() {
   mask_last_.assign(frames_.size(), 0);
   mask_ready_.assign(frames_.size(), 0);
   eof_beat_.assign(frames_.size(), 0);
+  inner_stalls_.assign(frames_.size(), 0);
   dut_->rst_n = 0;
   dut_->res_valid = 0;
   dut_->mask_valid = 0;
@@ -405,6 +407,9 @@ bool Bench::run() {
     dut_->eval();
     const bool res_take = dut_->res_valid && dut_->res_ready;
     const bool mask_take = dut_->mask_valid && dut_->mask_ready;
+    if (dut_->res_valid && !dut_->res_ready && res_frame_ < frames_.size() && res_pos_ != 0) {
+      ++inner_stalls_[res_frame_];
+    }
     // the first clock after a frame's last class at which the next frame's first class would go in
     if (mask_frame_ > 0 && mask_frame_ < frames_.size() && mask_pos_ == 0 &&
         mask_ready_[mask_frame_] == 0 && dut_->mask_ready && !dut_->mask_cut) {
@@ -473,6 +478,9 @@ bool Bench::run() {
       const Frame& frame = frames_[f];
       if (frame.result_cut >= 0 || frame.mask_cut >= 0) continue;
       const long width = frame.width;
+      if (inner_stalls_[f] != 0) {
+        fail("frame %zu: %" PRIu64 " results after the first held off", f, inner_stalls_[f]);
+      }
       // the bound holds for a frame whose classes find the output done with the frame before
       const uint64_t drain = eof_beat_[f] - mask_last_[f];
       const bool alone = f == 0 || eof_beat_[f - 1] < mask_first_[f];
