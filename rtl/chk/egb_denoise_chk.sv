@@ -8,41 +8,41 @@ module egb_denoise_chk
     parameter int unsigned DELAY_COUNT_W = 16,
     parameter int unsigned PAIR_COUNT_W  = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 res_denoise_valid,
-    input logic                                 denoise_res_ready,
-    input egb_result_t                          res_denoise_result,
-    input logic                                 mask_denoise_valid,
-    input logic                                 denoise_mask_ready,
-    input egb_mask_pix_t                        mask_denoise_pix,
-    input egb_snap_t         [             1:0] eng_snap,
-    input logic                                 m_axis_video_tvalid,
-    input logic                                 m_axis_video_tready,
-    input logic              [ AXIS_DATA_W-1:0] m_axis_video_tdata,
-    input logic                                 m_axis_video_tuser,
-    input logic                                 m_axis_video_tlast,
-    input logic                                 denoise_idle,
-    input logic                                 window_delay_valid,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  res_denoise_valid,
+    input logic                                  denoise_res_ready,
+    input egb_result_t                           res_denoise_result,
+    input logic                                  mask_denoise_valid,
+    input logic                                  denoise_mask_ready,
+    input egb_mask_pix_t                         mask_denoise_pix,
+    input egb_snap_t         [              1:0] eng_snap,
+    input logic                                  m_axis_video_tvalid,
+    input logic                                  m_axis_video_tready,
+    input logic              [  AXIS_DATA_W-1:0] m_axis_video_tdata,
+    input logic                                  m_axis_video_tuser,
+    input logic                                  m_axis_video_tlast,
+    input logic                                  denoise_idle,
+    input logic                                  window_delay_valid,
     // only the marker bits of a candidate are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input egb_denoise_cand_t                    window_delay_cand,
+    input egb_denoise_cand_t                     window_delay_cand,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              [     COORD_W-1:0] window_delay_x,
-    input logic              [     COORD_W-1:0] window_delay_line,
-    input logic                                 delay_full,
+    input logic              [      COORD_W-1:0] window_delay_x,
+    input logic              [      COORD_W-1:0] window_delay_line,
+    input logic                                  delay_full,
     input logic              [DELAY_COUNT_W-1:0] delay_count,
-    input logic                                 mix_meet,
-    input logic              [     COORD_W-1:0] mix_meet_x,
-    input logic              [     COORD_W-1:0] mix_meet_line,
-    input logic                                 mix_meet_marker,
-    input logic                                 mix_delay_ready,
-    input logic                                 delay_mix_valid,
+    input logic                                  mix_meet,
+    input logic              [      COORD_W-1:0] mix_meet_x,
+    input logic              [      COORD_W-1:0] mix_meet_line,
+    input logic                                  mix_meet_marker,
+    input logic                                  mix_delay_ready,
+    input logic                                  delay_mix_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic              [      CAND_W-1:0] delay_mix_data,
+    input logic              [       CAND_W-1:0] delay_mix_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                 mask_pair_valid,
-    input logic                                 pair_push_ready
+    input logic                                  mask_pair_valid,
+    input logic                                  pair_push_ready
 );
 
   localparam int unsigned FRAMES = 32;
@@ -53,6 +53,9 @@ module egb_denoise_chk
   typedef struct packed {
     logic [COORD_W-1:0] width;
     logic [COORD_W-1:0] height;
+    logic               ended;
+    logic               complete;
+    logic [31:0]        results;
   } frame_t;
 
   typedef struct packed {
@@ -73,11 +76,17 @@ module egb_denoise_chk
   logic [FRAME_W-1:0] frame_tail_q;
   logic [FRAME_W-1:0] mask_head_q;
   logic [FRAME_W:0] frames_ahead_q;
+  // the length checks of the results read only the sizes
+  /* verilator lint_off UNUSEDSIGNAL */
   frame_t res_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
   frame_t mask_frame;
   logic res_open_q;
   logic [COORD_W-1:0] res_x_q;
   logic [COORD_W-1:0] res_line_q;
+  logic [31:0] res_count_q;
+  logic [31:0] mask_count_q;
+  logic [31:0] mask_results;
   logic mask_open_q;
   logic [COORD_W-1:0] mask_x_q;
   logic [COORD_W-1:0] mask_line_q;
@@ -92,15 +101,15 @@ module egb_denoise_chk
   // output lines
   logic out_in_line_q;
 
-  assign res_take = res_denoise_valid && denoise_res_ready;
-  assign mask_take = mask_denoise_valid && denoise_mask_ready;
-  assign out_take = m_axis_video_tvalid && m_axis_video_tready;
-  assign res_enter = res_take && !res_open_q;
-  assign res_done = res_take && (res_denoise_result.cut || res_denoise_result.eof);
-  assign mask_done = mask_take && (mask_denoise_pix.cut || mask_denoise_pix.eof);
-  assign res_frame = frame_q[frame_tail_q-1'b1];
+  assign res_take   = res_denoise_valid && denoise_res_ready;
+  assign mask_take  = mask_denoise_valid && denoise_mask_ready;
+  assign out_take   = m_axis_video_tvalid && m_axis_video_tready;
+  assign res_enter  = res_take && !res_open_q;
+  assign res_done   = res_take && (res_denoise_result.cut || res_denoise_result.eof);
+  assign mask_done  = mask_take && (mask_denoise_pix.cut || mask_denoise_pix.eof);
+  assign res_frame  = frame_q[frame_tail_q-1'b1];
   assign mask_frame = frame_q[mask_head_q];
-  assign slot_head = slot_q[slot_head_q];
+  assign slot_head  = slot_q[slot_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,6 +117,8 @@ module egb_denoise_chk
       mask_head_q <= '0;
       frames_ahead_q <= '0;
       res_open_q <= 1'b0;
+      res_count_q <= '0;
+      mask_count_q <= '0;
       res_x_q <= '0;
       res_line_q <= '0;
       mask_open_q <= 1'b0;
@@ -121,9 +132,24 @@ module egb_denoise_chk
       if (res_enter) begin
         frame_q[frame_tail_q] <= '{
             width: eng_snap[res_denoise_result.parity].cfg.width,
-            height: eng_snap[res_denoise_result.parity].cfg.height
+            height: eng_snap[res_denoise_result.parity].cfg.height,
+            ended: 1'b0,
+            complete: 1'b0,
+            results: '0
         };
         frame_tail_q <= frame_tail_q + 1'b1;
+      end
+      if (res_done) begin
+        frame_q[res_enter?frame_tail_q : frame_tail_q-1'b1].ended <= 1'b1;
+        frame_q[res_enter?frame_tail_q : frame_tail_q-1'b1].complete <= !res_denoise_result.cut;
+        frame_q[res_enter ? frame_tail_q : frame_tail_q-1'b1].results <=
+            res_count_q + 32'(!res_denoise_result.cut);
+      end
+      if (res_take) begin
+        res_count_q <= res_done ? '0 : res_count_q + 1'b1;
+      end
+      if (mask_take) begin
+        mask_count_q <= mask_done ? '0 : mask_count_q + 1'b1;
       end
       if (mask_done) begin
         mask_head_q <= mask_head_q + 1'b1;
@@ -230,6 +256,16 @@ module egb_denoise_chk
       (mask_denoise_pix.cls != 2'd3))
   else $error("class out of raster order, or with a wrong length or code");
 
+  // a class only follows the results that it depends on
+  assign mask_results = mask_frame.ended ? mask_frame.results
+      : (((frames_ahead_q == 1) && res_open_q) ? res_count_q : mask_frame.results);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_take && (frames_ahead_q != '0) && !(mask_frame.ended && mask_frame.complete) |->
+      (mask_count_q + 32'(mask_frame.width) + 32'd1 < mask_results + 32'(mask_denoise_pix.cut))
+      || (mask_denoise_pix.cut && (mask_count_q == '0)))
+  else $error("class ahead of the results it depends on");
+
   assert property (@(posedge clk) disable iff (!rst_n) frames_ahead_q <= (FRAME_W + 1)'(FRAMES - 1))
   else $error("checker frame queue overflow");
 
@@ -241,8 +277,7 @@ module egb_denoise_chk
       (32'(delay_count) == 32'(slot_count_q)) && (32'(delay_count) <= DELAY_DEPTH))
   else $error("delay line count differs from the candidates pushed and taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mix_delay_ready |-> delay_mix_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mix_delay_ready |-> delay_mix_valid)
   else $error("candidate taken from an empty delay line");
 
   // alignment, the pair and its candidates agree on x and line
