@@ -151,9 +151,10 @@ Testbenches
      - the designer's testbench with expected video from the denoise blender
        model: random results and classes at widths 64, 66, 130 and 3840,
        heights 32 and 33, padding, initialized pairs, confidence 127 and 128,
-       targets 0 and 4095, 43 cut frames (marker before the first pixel,
+       targets 0 and 4095, 51 cut frames (marker before the first pixel,
        classes one short of and just enough for a pair, the latest cut
-       allowed, classes one pixel either side of a line end), a set with
+       allowed, the class marker on a line end and one pixel to either side
+       of it), a set with
        every strength whose luma and chroma steps are exactly TH and TH + 1,
        which fails when a kind of pixel or a feather count has none, and the
        designer's sets with their expected video replaced by the model's.

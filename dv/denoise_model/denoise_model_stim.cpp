@@ -239,13 +239,12 @@ void fill_scene(Frame& frame, bool edges) {
   }
 }
 
-// result marker after R results and class marker after M classes, M <= R - W - 1. A class
-// marker right after the last class of a line (M a multiple of W) comes only with line_end.
+// result marker after R results and class marker after M classes, M <= R - W - 1; line_end puts
+// every class marker right after the last class of a line
 void cut_frame(Frame& frame, int kind, bool line_end) {
   const long w = frame.cfg.width;
   const long all = static_cast<long>(total(frame));
-  long odd = 2 * static_cast<long>(draw(0, static_cast<uint32_t>(all / 2 - w - 2))) + 1;
-  if (odd % w == w - 1) odd -= 2;
+  const long odd = 2 * static_cast<long>(draw(0, static_cast<uint32_t>(all / 2 - w - 2))) + 1;
   if (line_end) kind = 5;
   switch (kind) {
     case 0:
@@ -267,7 +266,7 @@ void cut_frame(Frame& frame, int kind, bool line_end) {
       frame.mask_cut = all - w - 2;
       break;
     case 5:
-      frame.mask_cut = w * draw(2, frame.cfg.height - 3) + (line_end ? 0 : (chance(50) ? 1 : -1));
+      frame.mask_cut = w * draw(2, frame.cfg.height - 3) + (line_end ? 0 : draw(0, 2) - 1L);
       frame.result_cut = std::min(all - 1, frame.mask_cut + w + 1 + draw(0, 3 * w));
       break;
     default:
@@ -276,7 +275,6 @@ void cut_frame(Frame& frame, int kind, bool line_end) {
       break;
   }
   frame.mask_cut = std::min(frame.mask_cut, std::max(0L, frame.result_cut - w - 1));
-  if (!line_end && frame.mask_cut >= 2 * w && frame.mask_cut % w == 0) frame.mask_cut--;
 }
 
 DenoiseFrame expected(const Frame& frame) {

@@ -38,7 +38,7 @@ TEST_TARGETS += strap-model
 DENOISE_MODEL_SETS := mrand:11:64,66,130:32,33:3:8 mcuts:12:64,130:32,33:1:24 \
   mwide:13:3840:32,33:1:3
 # the reference script's sets, their expected video replaced by the model's
-DENOISE_RECHECKS := small mixed wide
+DENOISE_RECHECKS := small mixed edges wide
 
 define DENOISE_MODEL_SET
 $(DENOISE_MODEL_BUILD)/$(word 1,$(1)).txt: $(DENOISE_MODEL_STIM)
@@ -63,6 +63,7 @@ $(DENOISE_MODEL_BUILD)/model_%.txt: $(BUILD)/denoise/%.txt $(DENOISE_MODEL_STIM)
 
 .PHONY: test-denoise-model
 test-denoise-model: $(DENOISE_MODEL_HARNESS) $(DENOISE_MODEL_BUILD)/medges.txt \
+    $(DENOISE_MODEL_BUILD)/mlineend.txt \
     $(foreach set,$(DENOISE_MODEL_SETS),$(DENOISE_MODEL_BUILD)/$(word 1,$(subst :, ,$(set))).txt) \
     $(foreach set,$(DENOISE_RECHECKS),$(DENOISE_MODEL_BUILD)/model_$(set).txt)
 	@status=0; \
@@ -72,8 +73,10 @@ test-denoise-model: $(DENOISE_MODEL_HARNESS) $(DENOISE_MODEL_BUILD)/medges.txt \
 	    "mrand +seed=27 +res=100 +mask=40 +ready=100" \
 	    "mcuts +seed=25 +res=90 +mask=50 +ready=60" "mcuts +seed=26 +res=100 +mask=100 +ready=100" \
 	    "mwide +seed=23 +res=90 +mask=90 +ready=90" \
+	    "mlineend +seed=31 +res=80 +mask=80 +ready=80" "mlineend +seed=32 +res=100 +mask=100 +ready=100" \
 	    "model_small +seed=1 +res=70 +mask=70 +ready=70" \
 	    "model_mixed +seed=2 +res=90 +mask=90 +ready=40" \
+	    "model_edges +seed=7 +res=90 +mask=90 +ready=90" \
 	    "model_wide +seed=4 +res=100 +mask=100 +ready=100"; do \
 	  set -- $$run; set=$$1; shift; \
 	  echo "denoise $$set $$*"; \
@@ -83,12 +86,3 @@ test-denoise-model: $(DENOISE_MODEL_HARNESS) $(DENOISE_MODEL_BUILD)/medges.txt \
 
 TEST_TARGETS += test-denoise-model
 
-# fails until the unit combines the last pair of a line once the class of pixel n + W is taken
-.PHONY: test-denoise-model-line-end
-test-denoise-model-line-end: $(DENOISE_MODEL_HARNESS) $(DENOISE_MODEL_BUILD)/mlineend.txt
-	@status=0; \
-	for run in "+seed=31 +res=80 +mask=80 +ready=80" "+seed=32 +res=100 +mask=100 +ready=100"; do \
-	  echo "denoise mlineend $$run"; \
-	  $(DENOISE_MODEL_HARNESS) +file=$(DENOISE_MODEL_BUILD)/mlineend.txt $$run || status=1; \
-	done; \
-	exit $$status

@@ -82,13 +82,8 @@ bool near_rank0(const Record& fetched, bool fetched_err, const PixelIn pix[2], i
 }
 
 uint64_t denoise_sent_before_cut(uint32_t width, uint64_t classes) {
-  uint64_t sent = 0;
-  for (uint64_t odd = 1;; odd += 2) {
-    const bool line_end = odd % width == width - 1;
-    const uint64_t needed = line_end ? odd + width : odd + width + 1;
-    if (classes <= needed) return sent;
-    sent += 2;
-  }
+  // a pair waits for the class W + 1 pixels after its odd pixel, at a line end as well
+  return classes > width ? (classes - width - 1) & ~uint64_t{1} : 0;
 }
 
 DenoiseFrame denoise_frame(const DenoiseConfig& cfg, const std::vector<Result>& results,
