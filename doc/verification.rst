@@ -158,7 +158,10 @@ Testbenches
        every strength whose luma and chroma steps are exactly TH and TH + 1,
        which fails when a kind of pixel or a feather count has none, and the
        designer's sets with their expected video replaced by the model's.
-       Four faults planted in a copy of the model were each caught
+       The generator also fails when a pixel misses an output that the
+       specification states outright (strength 0, mono chroma, a trusted
+       background pixel at strength 15 with q = 12). Four faults planted in
+       a copy of the model were each caught
    * - ``noise-model``
      - engine and blender models
      - output noise power on background relative to the input's, static

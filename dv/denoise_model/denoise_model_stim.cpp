@@ -48,6 +48,7 @@ struct Coverage {
   long over_threshold = 0;
   long near_only = 0;
   long half_trust = 0;
+  long claims_broken = 0;
   long feather[13] = {};
 };
 
@@ -60,6 +61,13 @@ uint32_t draw(uint32_t lo, uint32_t hi) {
 bool chance(int pct) { return static_cast<int>(rng() % 100) < pct; }
 
 uint32_t clip(long value, long top) { return static_cast<uint32_t>(std::clamp(value, 0L, top)); }
+
+// rne(v, 2)
+uint32_t round_quarter(uint32_t value) {
+  const uint32_t quotient = value >> 2;
+  const uint32_t remainder = value & 3;
+  return quotient + (remainder > 2 || (remainder == 2 && (quotient & 1)) ? 1 : 0);
+}
 
 std::vector<int> int_list(const char* text) {
   std::vector<int> values;
@@ -308,6 +316,15 @@ void count(const Frame& frame, const DenoiseFrame& out, Coverage& cover) {
       cover.pad++;
       continue;
     }
+    // the consequences that Special pixels and settings states
+    const egb::VideoBeat& beat = out.beats[n];
+    bool claim = true;
+    if (frame.cfg.strength == 0) claim = beat.luma == r.luma && beat.chroma == r.chroma;
+    if (!frame.cfg.color) claim = claim && beat.chroma == r.chroma;
+    if (frame.cfg.strength == 15 && terms.bg && terms.feather_count == 12 && terms.trust == 256) {
+      claim = claim && beat.luma == std::min<uint32_t>(round_quarter(r.mu_match), 1023);
+    }
+    cover.claims_broken += !claim;
     cover.blended += terms.bg;
     cover.chroma_blended += terms.chroma_bg && frame.cfg.color;
     cover.filtered_only += !terms.bg && terms.luma_f != r.luma;
@@ -435,10 +452,11 @@ void print_coverage(const char* name, const Coverage& c) {
       "pixels sent, %ld padding\n"
       "  background blend %ld (chroma %ld, near rank 0 alone %ld, confidence 128 %ld, clamped "
       "%ld), spatial only %ld\n"
-      "  window neighbours exactly TH away %ld, TH + 1 away %ld\n  feather counts:",
+      "  window neighbours exactly TH away %ld, TH + 1 away %ld, stated outputs missed %ld\n"
+      "  feather counts:",
       name, c.frames, c.cut_frames, c.completions, c.mono, c.strength_zero, c.strength_full,
       c.pixels, c.pad, c.blended, c.chroma_blended, c.near_only, c.half_trust, c.clamped,
-      c.filtered_only, c.on_threshold, c.over_threshold);
+      c.filtered_only, c.on_threshold, c.over_threshold, c.claims_broken);
   for (long q : c.feather) std::printf(" %ld", q);
   std::printf("\n");
 }
@@ -527,6 +545,10 @@ int main(int argc, char** argv) {
     }
     if (!write_frames(out, frames, cover)) return 2;
     print_coverage(recheck, cover);
+    if (cover.claims_broken) {
+      std::fprintf(stderr, "outputs that Special pixels and settings states were missed\n");
+      return 1;
+    }
     std::printf("%ld beats where the file's expected video differs from the model\n", differ);
     return 0;
   }
@@ -566,6 +588,10 @@ int main(int argc, char** argv) {
   }
   if (!write_frames(out, frames, cover)) return 1;
   print_coverage(out, cover);
+  if (cover.claims_broken) {
+    std::fprintf(stderr, "outputs that Special pixels and settings states were missed\n");
+    return 1;
+  }
   if (edges && !covered(cover, cuts > 0)) {
     std::fprintf(stderr, "a boundary kind has no pixel\n");
     return 1;
