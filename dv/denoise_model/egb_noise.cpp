@@ -79,9 +79,16 @@ struct Power {
   double real_other = 0.0;
 };
 
+// luma pixels of the fixed-point chain by the way they were blended
+constexpr int kPaths = 4;
+const char* const kPathNames[kPaths] = {"matched slot 0", "matched slot 1 or 2",
+                                        "unmatched, near rank 0", "filtered"};
+
 struct NoiseFigures {
   Power luma;
   Power chroma;
+  double path_pixels[kPaths] = {};
+  double path_power[kPaths] = {};
 };
 
 // engine model and blender model, next to the double model and the blender in real arithmetic
@@ -180,6 +187,10 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
       figures.luma.fixed += (out.beats[n].luma - mean) * (out.beats[n].luma - mean);
       figures.luma.real += (ideal.luma[n] - mean) * (ideal.luma[n] - mean);
       figures.luma.samples += 1.0;
+      const Result& r = results[n];
+      const int path = r.matched ? (r.match_rank ? 1 : 0) : near[n] ? 2 : 3;
+      figures.path_pixels[path] += 1.0;
+      figures.path_power[path] += (out.beats[n].luma - mean) * (out.beats[n].luma - mean);
       if (!color) continue;
       const double chroma_mean = scene.chroma_mean[n];
       figures.chroma.input += (chroma[n] - chroma_mean) * (chroma[n] - chroma_mean);
@@ -396,6 +407,13 @@ int main(int argc, char** argv) {
                       strength, names[plane], fixed_db, real_db, power.input / power.samples,
                       not_bg,
                       targeted ? (pass ? "pass" : "MISS") : "no target");
+        }
+        if (strength != 15) continue;
+        for (int path = 0; path < kPaths; path++) {
+          std::printf("  %-6s luma, %-24s %7.3f%% of pixels, %6.1f%% of the output power\n",
+                      color ? "color" : "mono", kPathNames[path],
+                      100.0 * figures.path_pixels[path] / figures.luma.samples,
+                      100.0 * figures.path_power[path] / figures.luma.fixed);
         }
       }
     }
