@@ -289,24 +289,6 @@ Post-engine chain
 
 .. include:: interface/chain.rst
 
-Denoise blender
-~~~~~~~~~~~~~~~
-
-The denoise blender draws a background pixel toward a target mean. The target
-is the matched component's mean. A pixel that matched nothing but that the
-clean mask calls background takes the rank-0 mean only when its distance from
-that mean is at most five rank-0 standard deviations; every other unmatched
-pixel, and every shadow pixel, goes through the spatial filter. This keeps a
-thin object that the opening removed from the mask (a strap four pixels wide)
-in the output video.
-
-Cut frames in the chain
-~~~~~~~~~~~~~~~~~~~~~~~
-
-A cut marker makes every window unit drop the rows of the cut frame that it
-still holds, and the blender completes its open output line to the frame
-width with padding and ``tlast`` before the next frame's output.
-
 Where requests meet
 -------------------
 
