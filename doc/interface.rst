@@ -206,8 +206,8 @@ APB4 specification.
      - 4, 2, 1, 1
      - write response
 
-The mask and statistics writer is not part of this release. The port holds
-``awvalid`` and ``wvalid`` low and ``bready`` high.
+The port carries the mask image and the tile table, as described in
+`Mask and statistics traffic`_.
 
 .. list-table:: Register port (APB4 subordinate)
    :header-rows: 1
@@ -265,8 +265,7 @@ Reset
 release reaches the logic two clock edges later. While reset is asserted, and
 until its release has reached the logic, no port accepts a transfer:
 ``s_axis_video_tready``, ``apb_pready`` and every AXI valid and ready output
-are low, except ``m_axi_mask_bready``, which is held high but sees no
-response because no write was issued. Reset drops every frame in flight,
+are low. Reset drops every frame in flight,
 clears the register file to its reset values, sets every bit of the line
 initialization map, and returns every DMA to idle. Transactions that were
 outstanding on the AXI ports when reset was asserted are abandoned, so the
@@ -287,11 +286,11 @@ cycle after the release is handled normally.
 Post-engine chain
 -----------------
 
-The shadow classifier, the mask morphology, the denoise blender and the zone
-and tile statistics are not part of this release. The output stream carries
-the input pixels, delayed, and padding pixels as described in
-`Video streams and frames`_. The rules below are fixed for the release that
-adds them.
+The shadow classifier and the denoise blender are not part of this release.
+The output stream carries the input pixels, delayed, and padding pixels as
+described in `Video streams and frames`_. The mask morphology and the
+statistics take the engine's results through the chain entry FIFO. The rules
+below are fixed for the release that adds the blender.
 
 The denoise blender draws a background pixel toward a target mean. The target
 is the matched component's mean. A pixel that matched nothing but that the
@@ -332,3 +331,12 @@ Each rule is stated in the section of its resource. This table collects them.
      - `Model memory traffic`_
    * - start of frame while the previous frame's writes are outstanding
      - `Model memory traffic`_
+   * - mask or tile write of a frame against a software read of the other
+       bank
+     - `Mask and statistics traffic`_, ownership and ordering
+   * - commit while the last tile row of a frame is in flight
+     - `Mask and statistics traffic`_, ownership and ordering
+   * - pixels of the next frame while mask writes are outstanding
+     - `Mask and statistics traffic`_, ownership and ordering
+   * - stalled mask port against the video stream
+     - `Mask and statistics traffic`_, bursts

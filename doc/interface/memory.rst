@@ -396,3 +396,257 @@ buffer toward W, and a cut marker's credit is returned at once.
      - out
      - logic
      - a B response returned SLVERR or DECERR (pulse)
+
+Mask and statistics traffic
+---------------------------
+
+The statistics unit (``egb_stats``) takes the final mask of every model frame
+from the mask chain, one class per pixel in raster order, and writes three
+results: the mask image and the tile table to DRAM over the ``m_axi_mask``
+port, and the zone foreground counts to the register file (see `Registers`_,
+zone statistics). Its mask writer (``egb_mask_writer``) uses the write
+channels only. Bypass frames do not reach the unit, so they write nothing and
+leave the zone counts alone.
+
+Every write of a frame goes to the bank of the frame's parity, which is bit 0
+of its ``seq``. Even frames use ``mask_base0`` and ``tile_base0``, odd frames
+``mask_base1`` and ``tile_base1``. Bypass frames take a ``seq`` as well, so
+two model frames in a row can have the same parity. The bases and
+``mask_stride`` of a frame are those of the configuration committed at its
+start.
+
+Mask classes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Code
+     - Class
+     - Meaning
+   * - 0
+     - background
+     - padding pixels, pixels that the engine calls background, and pixels
+       that the morphology removed
+   * - 1
+     - foreground
+     - the rest of the foreground after the morphology
+   * - 2
+     - shadow
+     - foreground that the shadow classifier recognised as shadow. This
+       release has no shadow classifier, so the code is not written
+   * - 3
+     -
+     - never written
+
+Mask image
+~~~~~~~~~~
+
+Line ``y`` of a frame starts at ``mask_base + y * mask_stride`` (modulo
+2^40) and takes ``ceil(W/64)`` 16-byte words. Word ``k`` of the line, at
+byte offset ``16*k``, holds pixels ``64*k`` to ``64*k + 63``. Pixel ``x`` has
+bits ``2*(x mod 64) + 1`` and ``2*(x mod 64)`` of its word, the word being
+stored little-endian, so byte ``b`` of a line holds pixels ``4*b`` to
+``4*b + 3`` with the lowest pixel in bits 1:0. The bits of positions at or
+beyond ``W`` in the last word of a line are written as zero, and ``wstrb`` is
+all ones on every beat.
+
+``mask_stride`` must be at least ``16 * ceil(W/64)`` bytes (960 for a width
+of 3840, its reset value). With a smaller stride lines overlap, and the
+overlapping bytes are not specified. The bytes of a line's stride beyond its
+last word are not written.
+
+Tile table
+~~~~~~~~~~
+
+The frame is cut into tiles of 64 by 64 pixels, tile ``(r, c)`` covering
+lines ``64*r`` to ``64*r + 63`` and pixels ``64*c`` to ``64*c + 63``. Tiles
+at the right and bottom edges hold only the pixels of the frame. Each tile
+has a 16-bit count of its class 1 (foreground) pixels, at most 4,096.
+
+The table of a frame has ``ceil(H/64)`` rows of 128 bytes. Row ``r`` starts
+at ``tile_base + 128 * r`` (modulo 2^40), and entry ``c`` of the row, the
+count of tile ``(r, c)``, is the little-endian 16-bit value at byte offset
+``2*c``. The row is always written whole: entries ``c >= ceil(W/64)`` are
+written as zero. A table takes at most 34 rows, 4,352 bytes.
+
+Row ``r`` is written after the last pixel of line ``min(64*r + 63, H-1)``,
+behind the mask words of that line.
+
+Bursts
+~~~~~~
+
+The port uses the bus attributes of the model port (one ID of value 0,
+``awcache`` 4'b0011, ``awprot``, ``awqos`` and ``awlock`` 0, INCR bursts)
+with ``awsize`` 4 (16 bytes). Mask lines and tile rows are written in bursts
+in address order. A burst ends after 16 beats, before a beat that starts a
+4 KB page, or at the end of a line or a tile row, so no burst crosses a
+4 KB boundary or holds data of two lines. The bases and the stride are
+multiples of 16, so every beat is a whole aligned word.
+
+The writer holds 32 words that W has not taken, and drives AW for a burst
+only once every beat of the burst is held. W beats of a burst follow the
+acceptance of its AW, and up to 8 bursts are outstanding (AW driven, B not
+yet received). ``bready`` is high whenever the block is out of reset.
+
+A stalled port (AW, W or B) is absorbed until the 32 words are full, which
+takes at least 32 words of pixels, 2,048 pixels at a width that is a multiple
+of 64 and fewer at other widths, because the last word of every line is
+partial. After that the unit lowers its ready toward the mask chain, the
+chain stops the engine, and the frame controller's input FIFO takes the
+input until it overflows, when beats are dropped and counted as OVERFLOW.
+Between the engine and the two outputs no pixel is lost, duplicated or
+reordered.
+
+Write errors
+~~~~~~~~~~~~
+
+A B response of SLVERR or DECERR raises MASK_ERROR once per burst. The data
+of the burst is not written again and nothing else changes, so the frame
+completes and is reported done at its usual time.
+
+Frames, cuts and changes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Effect
+   * - complete frame
+     - every line and every tile row is written, and the zone counts and
+       ZONE_FRAME reach the readable bank at the frame's last pixel
+   * - cut frame
+     - every complete line is written. When the frame was cut after pixel
+       ``x`` of a line that it had not finished, that line's words 0 to
+       ``floor((x+1)/64)`` are written, pixels ``x+1`` onward of them as
+       zero, and its later words are not written. A tile row that holds any
+       pixel of the frame and was not yet written is written with the counts
+       of the pixels produced. Rows after it are not written. The zone counts
+       are discarded: the readable bank and ZONE_FRAME keep the last complete
+       frame
+   * - size change
+     - a frame writes the lines and tile rows of its own ``W`` and ``H``.
+       Lines and rows of an earlier, larger frame beyond them keep their
+       contents
+   * - zone change
+     - the counts of a frame use the zone registers committed at its start
+   * - base or stride change
+     - takes effect with the frame that committed it. The writes of earlier
+       frames keep their own bases
+   * - bypass frame
+     - nothing is written and the zone bank is left alone. Its FRAME_DONE
+       still waits for every earlier frame's
+   * - reset
+     - writes outstanding at reset are abandoned, as on the model port, and
+       the zone bank and ZONE_FRAME return to zero
+
+The mask chain hands the unit the pixels of a cut frame that it produced
+before the cut, followed by the cut marker, and the rules above apply to what
+the unit received.
+
+Frame completion
+~~~~~~~~~~~~~~~~
+
+The unit counts a frame as written when every burst of its mask lines and
+tile rows has its B response, errors included. It joins this with the
+writeback's closure of the same model frame and passes the joined pulse to
+the frame controller, so FRAME_DONE of a model frame waits for both. The
+zone counts of a complete frame are readable before its FRAME_DONE.
+
+Ownership and ordering
+~~~~~~~~~~~~~~~~~~~~~~
+
+The writes of a frame go to the bank of its parity, so software owns the mask
+image and tile table of frame ``n`` from FRAME_DONE of frame ``n`` until the
+start of the next model frame of the same parity (FRAME_START), whose first
+write cannot come earlier. Reads of the other bank meet no write of the
+block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - a tile row or mask line of frame ``n`` written while software reads
+       the table or image of frame ``n-1``
+     - no interaction: the two frames use different banks when they have
+       different parity. When a bypass frame makes them share a parity,
+       software must finish reading before that frame's FRAME_START
+   * - a commit, or a base change, while the last tile row of a frame is
+       still in flight
+     - the row keeps the base and address of its own frame, and FRAME_DONE
+       of that frame waits for its B response
+   * - pixels of frame ``n+1`` while writes of frame ``n`` are outstanding
+     - the writes of frame ``n+1`` are issued behind those of frame ``n``,
+       and one ID keeps every B response in issue order
+   * - two lines that overlap through a small stride
+     - not specified, see `Mask image`_
+
+Unit ports
+~~~~~~~~~~
+
+``egb_stats`` has the parameter ``MAX_WIDTH`` (default 3840, at most 4,096
+so a tile row fits 128 bytes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 20 40
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``morph_stats_valid``, ``stats_morph_ready``
+     - in, out
+     - logic
+     - mask beat handshake
+   * - ``morph_stats_pix``
+     - in
+     - ``egb_mask_pix_t``
+     - one pixel with its class, or a cut marker
+   * - ``eng_snap``
+     - in
+     - ``egb_snap_t [1:0]``
+     - engine snapshots by frame parity, read at a beat with ``sof``
+   * - ``m_axi_mask_aw*``, ``m_axi_mask_w*``, ``m_axi_mask_b*``
+     - out/in
+     - as ``egb_top``
+     - write channels of the mask port
+   * - ``stats_regs_zone_valid``
+     - out
+     - logic
+     - the zone counts of a complete frame (pulse)
+   * - ``stats_regs_zone_count``
+     - out
+     - 16 x 32
+     - counts, valid with the pulse
+   * - ``stats_regs_zone_frame``
+     - out
+     - 32
+     - frame number, valid with the pulse
+   * - ``stats_regs_mask_error``
+     - out
+     - logic
+     - a B response returned SLVERR or DECERR (pulse)
+   * - ``wb_stats_closed``
+     - in
+     - logic
+     - the writeback closed a model frame (pulse)
+   * - ``stats_fc_closed``
+     - out
+     - logic
+     - a model frame closed at the writeback and written here (pulse)
+
+The chain entry (``egb_stats_fork``) takes every engine result that enters the
+output stage into a FIFO of ``OUT_CREDITS`` entries as an ``egb_class_t``
+(``fg`` is the result's ``fg`` and not ``pad``, ``shadow`` is 0) and returns
+``out_eng_credit`` to the engine once both the output stage and the chain
+have freed the entry.

@@ -12,11 +12,9 @@ that starts each frame, so a frame never sees a half-written configuration.
 Reads of a shadowed field return the shadow copy. Immediate fields act as soon
 as the write completes.
 
-The shadow classifier, the mask morphology, the denoise blender and the zone
-and tile statistics are not part of this release. Their fields (shadow,
-morphology, denoise, mask and tile bases, mask stride) are stored, read back
-and committed like every other field but have no effect, and the zone count
-registers stay at their reset values.
+The shadow classifier and the denoise blender are not part of this release.
+Their fields (shadow and denoise) are stored, read back and committed like
+every other field but have no effect.
 
 Access types
 ~~~~~~~~~~~~
@@ -677,11 +675,19 @@ or y0 above y1 holds no pixel.
 Zone statistics
 ~~~~~~~~~~~~~~~
 
-The zone foreground counts are double-buffered. The statistics unit counts a
-frame into a hidden bank and, at the end of the frame, swaps it with the
-readable bank in one cycle, together with the frame number of the counts.
-The frame number is the value that FRAME_COUNT took at the commit of the
-frame that was counted.
+The zone foreground counts are double-buffered. The statistics unit counts
+the class 1 (foreground) pixels of every zone of a model frame into a hidden
+bank, using the zone rule of `Video streams and frames`_ with the frame's own
+zone registers, so a disabled zone counts zero. A pixel counts in every zone
+that holds it. Padding and shadow pixels never count.
+
+At the last pixel of a complete frame the hidden bank is loaded into the
+readable bank in one cycle, together with ZONE_FRAME, which then counts the
+complete model frames since reset, 1 for the first and wrapping from
+0xFFFFFFFF to 0. A cut frame's counts are discarded, and bypass frames count
+nothing, so both leave the readable bank and ZONE_FRAME unchanged. The
+readable bank of a complete frame is loaded before FRAME_DONE of that frame
+is raised. Reset clears both banks and ZONE_FRAME.
 
 .. list-table::
    :header-rows: 1
@@ -698,13 +704,14 @@ frame that was counted.
      - 31:0
      - RO
      - 0
-     - foreground pixels of zone n in the readable bank
+     - foreground pixels of zone n in the readable bank, at most 8,294,400
    * - 0x240
      - ZONE_FRAME
      - 31:0
      - RO
      - 0
-     - frame number of the readable bank
+     - complete model frames counted since reset, the last of them in the
+       readable bank
 
 Bus timing
 ~~~~~~~~~~

@@ -240,7 +240,8 @@ Frame done
 FRAME_DONE is raised once for every frame, complete or cut, in frame order.
 It is raised when the last output beat of the frame has been transferred and,
 for a model frame, the writeback has closed the frame with every write
-response received. A bypass frame needs only its output. The last output beat
+response received and every mask and tile write of the frame has its
+response. A bypass frame needs only its output. The last output beat
 is the end of frame beat of a complete frame and the last beat, completion
 included, of a cut frame.
 
