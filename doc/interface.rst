@@ -286,11 +286,10 @@ cycle after the release is handled normally.
 Post-engine chain
 -----------------
 
-The shadow classifier and the denoise blender are not part of this release.
-The output stream carries the input pixels, delayed, and padding pixels as
-described in `Video streams and frames`_. The mask morphology and the
-statistics take the engine's results through the chain entry FIFO. The rules
-below are fixed for the release that adds the blender.
+.. include:: interface/chain.rst
+
+Denoise blender
+~~~~~~~~~~~~~~~
 
 The denoise blender draws a background pixel toward a target mean. The target
 is the matched component's mean. A pixel that matched nothing but that the
@@ -299,6 +298,9 @@ that mean is at most five rank-0 standard deviations; every other unmatched
 pixel, and every shadow pixel, goes through the spatial filter. This keeps a
 thin object that the opening removed from the mask (a strap four pixels wide)
 in the output video.
+
+Cut frames in the chain
+~~~~~~~~~~~~~~~~~~~~~~~
 
 A cut marker makes every window unit drop the rows of the cut frame that it
 still holds, and the blender completes its open output line to the frame
