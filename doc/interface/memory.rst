@@ -415,36 +415,13 @@ two model frames in a row can have the same parity. The bases and
 ``mask_stride`` of a frame are those of the configuration committed at its
 start.
 
-Mask classes
-~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 18 70
-
-   * - Code
-     - Class
-     - Meaning
-   * - 0
-     - background
-     - padding pixels, pixels that the engine calls background, and pixels
-       that the morphology removed
-   * - 1
-     - foreground
-     - the rest of the foreground after the morphology
-   * - 2
-     - shadow
-     - foreground that the shadow classifier recognised as shadow. This
-       release has no shadow classifier, so the code is not written
-   * - 3
-     -
-     - never written
-
 Mask image
 ~~~~~~~~~~
 
-Line ``y`` of a frame starts at ``mask_base + y * mask_stride`` (modulo
-2^40) and takes ``ceil(W/64)`` 16-byte words. Word ``k`` of the line, at
+Each pixel is stored as the 2-bit code of its final class (see `Post-engine
+chain`_, mask classes), padding pixels included. Line ``y`` of a frame starts
+at ``mask_base + y * mask_stride`` (modulo 2^40) and takes ``ceil(W/64)``
+16-byte words. Word ``k`` of the line, at
 byte offset ``16*k``, holds pixels ``64*k`` to ``64*k + 63``. Pixel ``x`` has
 bits ``2*(x mod 64) + 1`` and ``2*(x mod 64)`` of its word, the word being
 stored little-endian, so byte ``b`` of a line holds pixels ``4*b`` to
@@ -463,7 +440,8 @@ Tile table
 The frame is cut into tiles of 64 by 64 pixels, tile ``(r, c)`` covering
 lines ``64*r`` to ``64*r + 63`` and pixels ``64*c`` to ``64*c + 63``. Tiles
 at the right and bottom edges hold only the pixels of the frame. Each tile
-has a 16-bit count of its class 1 (foreground) pixels, at most 4,096.
+has a 16-bit count of its pixels of class 1 (foreground), padding pixels
+included, at most 4,096.
 
 The table of a frame has ``ceil(H/64)`` rows of 128 bytes. Row ``r`` starts
 at ``tile_base + 128 * r`` (modulo 2^40), and entry ``c`` of the row, the
@@ -519,14 +497,15 @@ Frames, cuts and changes
      - every line and every tile row is written, and the zone counts and
        ZONE_FRAME reach the readable bank at the frame's last pixel
    * - cut frame
-     - every complete line is written. When the frame was cut after pixel
-       ``x`` of a line that it had not finished, that line's words 0 to
-       ``floor((x+1)/64)`` are written, pixels ``x+1`` onward of them as
-       zero, and its later words are not written. A tile row that holds any
-       pixel of the frame and was not yet written is written with the counts
-       of the pixels produced. Rows after it are not written. The zone counts
-       are discarded: the readable bank and ZONE_FRAME keep the last complete
-       frame
+     - every complete line is written. When the last pixel that the unit
+       received is pixel ``x`` of a line that it had not finished, that
+       line's words 0 to ``floor(x/64)`` are written, with pixels ``x+1``
+       onward of the last word as zero, and its later words are not written.
+       A tile row that holds any received pixel and was not yet written is
+       written with the counts of the received pixels. Rows after it are not
+       written. A cut frame of which the unit received no pixel writes
+       nothing. The zone counts of a cut frame are discarded, so the readable
+       bank and ZONE_FRAME keep the last complete frame
    * - size change
      - a frame writes the lines and tile rows of its own ``W`` and ``H``.
        Lines and rows of an earlier, larger frame beyond them keep their
@@ -543,9 +522,9 @@ Frames, cuts and changes
      - writes outstanding at reset are abandoned, as on the model port, and
        the zone bank and ZONE_FRAME return to zero
 
-The mask chain hands the unit the pixels of a cut frame that it produced
-before the cut, followed by the cut marker, and the rules above apply to what
-the unit received.
+The morphology hands the unit the pixels of a cut frame that it produced
+before the cut, followed by one cut beat, also when it produced no pixel of
+the frame.
 
 Frame completion
 ~~~~~~~~~~~~~~~~
@@ -616,6 +595,11 @@ so a tile row fits 128 bytes).
      - in
      - ``egb_snap_t [1:0]``
      - engine snapshots by frame parity, read at a beat with ``sof``
+   * - ``stats_gate_start``
+     - out
+     - logic
+     - the first beat of a frame (``sof``, or the cut beat of a frame with
+       no pixel) was taken (pulse)
    * - ``m_axi_mask_aw*``, ``m_axi_mask_w*``, ``m_axi_mask_b*``
      - out/in
      - as ``egb_top``
@@ -650,3 +634,9 @@ output stage into a FIFO of ``OUT_CREDITS`` entries as an ``egb_class_t``
 (``fg`` is the result's ``fg`` and not ``pad``, ``shadow`` is 0) and returns
 ``out_eng_credit`` to the engine once both the output stage and the chain
 have freed the entry.
+
+The morphology and the statistics copy the snapshot slot of a frame's parity
+when they take its first beat, and the engine rewrites that slot when it
+starts the frame two later. The top level therefore holds the first pixel of
+a frame at the engine's input while two frames have entered the engine whose
+first beat the statistics unit has not yet taken.

@@ -679,7 +679,8 @@ The zone foreground counts are double-buffered. The statistics unit counts
 the class 1 (foreground) pixels of every zone of a model frame into a hidden
 bank, using the zone rule of `Video streams and frames`_ with the frame's own
 zone registers, so a disabled zone counts zero. A pixel counts in every zone
-that holds it. Padding and shadow pixels never count.
+that holds it. Padding pixels count by their final class like any other, and
+shadow pixels never count.
 
 At the last pixel of a complete frame the hidden bank is loaded into the
 readable bank in one cycle, together with ZONE_FRAME, which then counts the
