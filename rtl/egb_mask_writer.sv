@@ -47,6 +47,7 @@ module egb_mask_writer
 
   // burst former
   logic word_fire;
+  logic flush_fire;
   logic marker_fire;
   logic burst_open_q;
   logic [MASK_WORD_ADDR_W-1:0] burst_addr_q;
@@ -102,7 +103,9 @@ module egb_mask_writer
 
   // word intake
   assign mw_stats_ready = data_push_ready && burst_push_ready;
-  assign word_fire = stats_mw_valid && mw_stats_ready && !stats_mw_word.marker;
+  assign word_fire = stats_mw_valid && mw_stats_ready && !stats_mw_word.marker &&
+      !stats_mw_word.flush;
+  assign flush_fire = stats_mw_valid && mw_stats_ready && stats_mw_word.flush;
   assign marker_fire = stats_mw_valid && mw_stats_ready && stats_mw_word.marker;
 
   // burst cut: 16 beats, a 4 KB page end, or the end of a line or tile row
@@ -120,6 +123,8 @@ module egb_mask_writer
       burst_open_q <= !burst_close;
       burst_addr_q <= burst_start;
       burst_len_q  <= burst_len;
+    end else if (flush_fire) begin
+      burst_open_q <= 1'b0;
     end
   end
 
@@ -129,6 +134,10 @@ module egb_mask_writer
     if (marker_fire) begin
       burst_push_valid  = 1'b1;
       burst_push.marker = 1'b1;
+    end else if (flush_fire) begin
+      burst_push_valid = burst_open_q;
+      burst_push.addr  = burst_addr_q;
+      burst_push.len   = burst_len_q;
     end else if (word_fire && burst_close) begin
       burst_push_valid = 1'b1;
       burst_push.addr  = burst_start;

@@ -40,6 +40,7 @@ module egb_stats
     output logic          [        ZONES-1:0][ZONE_REG_W-1:0] stats_regs_zone_count,
     output logic          [   ZONE_REG_W-1:0]                 stats_regs_zone_frame,
     output logic                                              stats_regs_mask_error,
+    output logic                                              stats_gate_start,
     input  logic                                              wb_stats_closed,
     output logic                                              stats_fc_closed
 );
@@ -76,6 +77,8 @@ module egb_stats
   logic [MASK_WORD_ADDR_W-1:0] line_addr_q;
   logic [MASK_WORD_ADDR_W-1:0] line_addr_next;
   logic line_open_q;
+  logic acc_open_q;
+  logic frame_open_q;
   logic wants_word;
   logic fg;
 
@@ -126,7 +129,7 @@ module egb_stats
 
   assign slot = in_q.x[SLOT_W-1:0];
   assign tile_col = in_q.x[COORD_W-1:TILE_SHIFT];
-  assign fg = (in_q.cls == MASK_FG);
+  assign fg = (in_q.cls == CLASS_FG);
   assign wants_word = in_q.cut ? line_open_q : (in_q.eol || (slot == '1));
   assign tile_block = tile_busy && (in_q.cut || in_q.sof || in_q.eol ||
       (tile_col[TILE_COL_W-1:ENTRY_SHIFT] >= tile_word_q));
@@ -165,12 +168,15 @@ module egb_stats
       word_addr_q <= '0;
       line_addr_q <= '0;
       line_open_q <= 1'b0;
+      acc_open_q <= 1'b0;
     end else if (cut_move) begin
       acc_q <= '0;
       line_open_q <= 1'b0;
+      acc_open_q <= 1'b0;
     end else if (pix_move) begin
       acc_q <= wants_word ? '0 : acc_next;
       line_open_q <= !in_q.eol;
+      acc_open_q <= !wants_word;
       if (in_q.sof) begin
         word_addr_q <= mask_base;
         line_addr_q <= mask_base;
@@ -262,7 +268,9 @@ module egb_stats
       stats_mw_word.addr = tile_row_addr_q + MASK_WORD_ADDR_W'(tile_word_q);
       stats_mw_word.data = tile_data;
     end else begin
+      // a cut right after a full word only closes the line's open burst
       stats_mw_valid = move && wants_word;
+      stats_mw_word.flush = in_q.cut && !acc_open_q;
       stats_mw_word.last = in_q.cut || in_q.eol;
       stats_mw_word.addr = word_addr_q;
       stats_mw_word.data = in_q.cut ? acc_q : acc_next;
@@ -304,6 +312,19 @@ module egb_stats
       stats_regs_mask_error <= 1'b0;
     end else begin
       stats_regs_mask_error <= mw_stats_error;
+    end
+  end
+
+  // first beat of every frame, for the snapshot hold at the engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+      stats_gate_start <= 1'b0;
+    end else begin
+      stats_gate_start <= move && (in_q.sof || (in_q.cut && !frame_open_q));
+      if (move) begin
+        frame_open_q <= !in_q.cut && !in_q.eof;
+      end
     end
   end
 

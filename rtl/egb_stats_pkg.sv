@@ -29,9 +29,10 @@ package egb_stats_pkg;
   localparam int unsigned ZONE_COUNT_W = 23;
   localparam int unsigned ZONE_REG_W = 32;
 
-  // one word toward the mask writer, or a frame end marker
+  // one word toward the mask writer, a burst close without a word, or a frame end marker
   typedef struct packed {
     logic                        marker;
+    logic                        flush;
     logic                        last;
     logic [MASK_WORD_ADDR_W-1:0] addr;
     logic [MASK_DATA_W-1:0]      data;

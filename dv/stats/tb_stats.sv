@@ -52,6 +52,7 @@ module tb_stats;
   logic [ZONES-1:0][31:0] stats_regs_zone_count;
   logic [31:0] stats_regs_zone_frame;
   logic stats_regs_mask_error;
+  logic stats_gate_start;
   logic wb_stats_closed = 1'b0;
   logic stats_fc_closed;
 
@@ -73,6 +74,7 @@ module tb_stats;
   int errors_sent = 0;
   int errors_seen = 0;
   int closed_seen = 0;
+  int starts_seen = 0;
   int zone_seen = 0;
   int wb_pending = 0;
   int ready_low_cycles = 0;
@@ -149,9 +151,7 @@ module tb_stats;
       end
     end
     if (f.cut) begin
-      if (last_x != f.width - 1) begin
-        // the word holding the next pixel closes the open line
-        if ((last_x + 1) % 64 == 0) words.push_back('0);
+      if (f.pixels > 0 && last_x != f.width - 1) begin
         add_segment(mask_base + longint'(last_line) * stride, words);
       end
       if (row_open) begin
@@ -218,7 +218,14 @@ module tb_stats;
       total = fr.width * fr.height;
       fr.cut = ($urandom_range(0, 3) == 0);
       fr.pixels = fr.cut ? $urandom_range(1, total - 1) : total;
-      if (fr.cut && $urandom_range(0, 1)) fr.pixels = fr.pixels - fr.pixels % fr.width + fr.width;
+      case (fr.cut ? $urandom_range(
+          0, 4
+      ) : 0)
+        1: fr.pixels = fr.pixels - fr.pixels % fr.width + fr.width;
+        2: fr.pixels = fr.pixels - fr.pixels % fr.width + 64 * $urandom_range(1, fr.width / 64);
+        3: fr.pixels = 0;
+        default: ;
+      endcase
       if (fr.cut && fr.pixels >= total) fr.pixels = total - 1;
       fr.parity = f % 2;
       for (int p = 0; p < fr.pixels; p++) begin
@@ -242,8 +249,6 @@ module tb_stats;
         pix.parity = 1'(fr.parity);
         if (p == fr.pixels) begin
           pix.cut = 1'b1;
-          pix.x = COORD_W'(fr.width);
-          pix.line = COORD_W'(p / fr.width);
         end else begin
           pix.x = COORD_W'(p % fr.width);
           pix.line = COORD_W'(p / fr.width);
@@ -353,6 +358,7 @@ module tb_stats;
   // results
   always @(posedge clk) begin
     if (stats_regs_mask_error) errors_seen++;
+    if (stats_gate_start) starts_seen++;
     if (stats_regs_zone_valid) begin
       zone_seen++;
       if (stats_regs_zone_frame != 32'(zone_seen)) begin
@@ -407,6 +413,8 @@ module tb_stats;
     if (closed_seen != Frames) fail($sformatf("%0d of %0d frames closed", closed_seen, Frames));
     if (expected.size() != 0) fail($sformatf("%0d bursts never written", expected.size()));
     if (expected_zone.size() != 0) fail("zone counts missing");
+    if (starts_seen != Frames)
+      fail($sformatf("%0d frame starts for %0d frames", starts_seen, Frames));
     if (errors_seen != errors_sent) begin
       fail($sformatf("%0d write errors reported, %0d sent", errors_seen, errors_sent));
     end

@@ -130,7 +130,7 @@ module egb_mask_writer_chk
   // fields not checked here
   logic unused_fields;
   assign unused_fields = ^{mw_stats_ready, stats_mw_word.addr, stats_mw_word.data,
-      stats_mw_word.last};
+      stats_mw_word.last, stats_mw_word.flush};
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

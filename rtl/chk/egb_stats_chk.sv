@@ -71,9 +71,10 @@ module egb_stats_chk
       morph_stats_pix.x == '0 && morph_stats_pix.line == '0)
   else $error("start of frame inside a frame or away from the origin");
 
+  // a frame of which no pixel came out of the morphology is a lone cut beat
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire && !morph_stats_pix.sof |-> frame_open_q)
-  else $error("beat outside a frame");
+      in_fire && !morph_stats_pix.sof && !morph_stats_pix.cut |-> frame_open_q)
+  else $error("pixel outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       in_fire && !morph_stats_pix.sof && !morph_stats_pix.cut |->
@@ -85,10 +86,6 @@ module egb_stats_chk
       morph_stats_pix.eol == (morph_stats_pix.x == width_q - 1'b1) &&
       morph_stats_pix.eof == (morph_stats_pix.eol && morph_stats_pix.line == height_q - 1'b1))
   else $error("line or frame end away from the snapshot's size");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire && morph_stats_pix.cut |-> morph_stats_pix.x == width_q)
-  else $error("cut marker without the frame width");
 
   // zone bank hand-over, once per complete frame and numbered in order
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
