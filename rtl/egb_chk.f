@@ -7,4 +7,9 @@ rtl/chk/egb_frame_ctrl_chk.sv
 rtl/chk/egb_input_fifo_chk.sv
 rtl/chk/egb_line_map_chk.sv
 rtl/chk/egb_out_chk.sv
+rtl/chk/egb_morph_chk.sv
+rtl/chk/egb_mask_writer_chk.sv
+rtl/chk/egb_stats_chk.sv
+rtl/chk/egb_stats_fork_chk.sv
+rtl/chk/egb_stats_gate_chk.sv
 rtl/chk/egb_top_binds.sv

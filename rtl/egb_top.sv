@@ -57,8 +57,6 @@ module egb_top
     input  logic [               1:0] m_axi_model_rresp,
     input  logic                      m_axi_model_rlast,
     output logic                      m_axi_mask_awvalid,
-    // the mask port is idle, so its inputs are not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                      m_axi_mask_awready,
     output logic [     MASK_ID_W-1:0] m_axi_mask_awid,
     output logic [   MASK_ADDR_W-1:0] m_axi_mask_awaddr,
@@ -78,7 +76,6 @@ module egb_top
     output logic                      m_axi_mask_bready,
     input  logic [     MASK_ID_W-1:0] m_axi_mask_bid,
     input  logic [               1:0] m_axi_mask_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      apb_psel,
     input  logic                      apb_penable,
     input  logic                      apb_pwrite,
@@ -121,6 +118,7 @@ module egb_top
   logic fc_regs_cut_frame;
   logic fc_regs_frame_start;
   logic fc_regs_frame_done;
+  logic fc_eng_sof;
 
   // fetch
   logic fetch_fc_idle;
@@ -149,13 +147,30 @@ module egb_top
   egb_fence_t wb_fetch_fence;
   logic wb_fc_line_valid;
   egb_line_done_t wb_fc_line;
-  logic wb_fc_closed;
   logic wb_regs_write_error;
 
   // output stage
-  logic out_eng_credit;
+  logic out_fork_credit;
   logic out_fc_idle;
   logic out_fc_eof;
+
+  // mask chain
+  logic gate_eng_valid;
+  logic eng_gate_ready;
+  logic fork_eng_credit;
+  logic fork_morph_valid;
+  logic morph_fork_ready;
+  egb_class_t fork_morph_class;
+  logic morph_stats_valid;
+  logic stats_morph_ready;
+  egb_mask_pix_t morph_stats_pix;
+  logic stats_gate_start;
+  logic wb_stats_closed;
+  logic stats_fc_closed;
+  logic stats_regs_zone_valid;
+  logic [ZONES-1:0][31:0] stats_regs_zone_count;
+  logic [31:0] stats_regs_zone_frame;
+  logic stats_regs_mask_error;
 
   egb_reset_sync u_reset_sync (
       .clk       (clk),
@@ -175,9 +190,9 @@ module egb_top
     regs_events.cut_frame = fc_regs_cut_frame;
     regs_events.read_error = eng_regs_read_error;
     regs_events.write_error = wb_regs_write_error;
+    regs_events.mask_error = stats_regs_mask_error;
   end
 
-  // the statistics unit is not built, so its zone counts stay at reset
   egb_regs u_regs (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -196,9 +211,9 @@ module egb_top
       .regs_cfg             (regs_cfg),
       .regs_events          (regs_events),
       .trk_regs_gain        (trk_regs_gain),
-      .stats_regs_zone_valid(1'b0),
-      .stats_regs_zone_count('0),
-      .stats_regs_zone_frame('0)
+      .stats_regs_zone_valid(stats_regs_zone_valid),
+      .stats_regs_zone_count(stats_regs_zone_count),
+      .stats_regs_zone_frame(stats_regs_zone_frame)
   );
 
   egb_frame_ctrl u_frame_ctrl (
@@ -221,7 +236,7 @@ module egb_top
       .fetch_fc_idle      (fetch_fc_idle),
       .wb_fc_line_valid   (wb_fc_line_valid),
       .wb_fc_line         (wb_fc_line),
-      .wb_fc_closed       (wb_fc_closed),
+      .wb_fc_closed       (stats_fc_closed),
       .fc_out_valid       (fc_out_valid),
       .fc_out_ready       (fc_out_ready),
       .fc_out_pix         (fc_out_pix),
@@ -277,8 +292,8 @@ module egb_top
   ) u_engine (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .fc_eng_valid       (fc_eng_valid),
-      .fc_eng_ready       (fc_eng_ready),
+      .fc_eng_valid       (gate_eng_valid),
+      .fc_eng_ready       (eng_gate_ready),
       .fc_eng_pix         (fc_eng_pix),
       .fc_snap            (fc_snap),
       .fetch_eng_valid    (fetch_eng_valid),
@@ -290,7 +305,7 @@ module egb_top
       .wb_eng_credit      (wb_eng_credit),
       .eng_out_valid      (eng_out_valid),
       .eng_out_result     (eng_out_result),
-      .out_eng_credit     (out_eng_credit),
+      .out_eng_credit     (fork_eng_credit),
       .eng_trk_valid      (eng_trk_valid),
       .eng_trk_sample     (eng_trk_sample),
       .trk_eng_gain       (trk_eng_gain),
@@ -323,7 +338,7 @@ module egb_top
       .wb_fetch_fence     (wb_fetch_fence),
       .wb_fc_line_valid   (wb_fc_line_valid),
       .wb_fc_line         (wb_fc_line),
-      .wb_fc_closed       (wb_fc_closed),
+      .wb_fc_closed       (wb_stats_closed),
       .wb_regs_write_error(wb_regs_write_error),
       .m_axi_model_awvalid(m_axi_model_awvalid),
       .m_axi_model_awready(m_axi_model_awready),
@@ -354,7 +369,7 @@ module egb_top
       .rst_n              (rst_sync_n),
       .eng_out_valid      (eng_out_valid),
       .eng_out_result     (eng_out_result),
-      .out_eng_credit     (out_eng_credit),
+      .out_eng_credit     (out_fork_credit),
       .fc_out_valid       (fc_out_valid),
       .fc_out_ready       (fc_out_ready),
       .fc_out_pix         (fc_out_pix),
@@ -367,21 +382,88 @@ module egb_top
       .out_fc_eof         (out_fc_eof)
   );
 
-  // mask port held idle until the statistics unit is built
-  assign m_axi_mask_awvalid = 1'b0;
-  assign m_axi_mask_awid = '0;
-  assign m_axi_mask_awaddr = '0;
-  assign m_axi_mask_awlen = '0;
-  assign m_axi_mask_awsize = 3'd4;
-  assign m_axi_mask_awburst = 2'b01;
-  assign m_axi_mask_awlock = 1'b0;
-  assign m_axi_mask_awcache = '0;
-  assign m_axi_mask_awprot = '0;
-  assign m_axi_mask_awqos = '0;
-  assign m_axi_mask_wvalid = 1'b0;
-  assign m_axi_mask_wdata = '0;
-  assign m_axi_mask_wstrb = '0;
-  assign m_axi_mask_wlast = 1'b0;
-  assign m_axi_mask_bready = 1'b1;
+  // snapshot hold: at most two frames ahead of the chain's first beat
+  assign fc_eng_sof = fc_eng_pix.sof && !fc_eng_pix.cut;
+
+  egb_stats_gate u_stats_gate (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .fc_gate_valid   (fc_eng_valid),
+      .gate_fc_ready   (fc_eng_ready),
+      .fc_gate_sof     (fc_eng_sof),
+      .gate_eng_valid  (gate_eng_valid),
+      .eng_gate_ready  (eng_gate_ready),
+      .stats_gate_start(stats_gate_start)
+  );
+
+  // mask chain
+  egb_stats_fork #(
+      .OUT_CREDITS(OUT_CREDITS)
+  ) u_stats_fork (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .eng_out_valid   (eng_out_valid),
+      .eng_out_result  (eng_out_result),
+      .out_fork_credit (out_fork_credit),
+      .fork_eng_credit (fork_eng_credit),
+      .fork_morph_valid(fork_morph_valid),
+      .morph_fork_ready(morph_fork_ready),
+      .fork_morph_class(fork_morph_class)
+  );
+
+  egb_morph #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_morph (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cls_morph_valid  (fork_morph_valid),
+      .morph_cls_ready  (morph_fork_ready),
+      .cls_morph_pix    (fork_morph_class),
+      .eng_snap         (eng_snap),
+      .morph_stats_valid(morph_stats_valid),
+      .stats_morph_ready(stats_morph_ready),
+      .morph_stats_pix  (morph_stats_pix),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .morph_idle       ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  egb_stats #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_stats (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .morph_stats_valid    (morph_stats_valid),
+      .stats_morph_ready    (stats_morph_ready),
+      .morph_stats_pix      (morph_stats_pix),
+      .eng_snap             (eng_snap),
+      .m_axi_mask_awvalid   (m_axi_mask_awvalid),
+      .m_axi_mask_awready   (m_axi_mask_awready),
+      .m_axi_mask_awid      (m_axi_mask_awid),
+      .m_axi_mask_awaddr    (m_axi_mask_awaddr),
+      .m_axi_mask_awlen     (m_axi_mask_awlen),
+      .m_axi_mask_awsize    (m_axi_mask_awsize),
+      .m_axi_mask_awburst   (m_axi_mask_awburst),
+      .m_axi_mask_awlock    (m_axi_mask_awlock),
+      .m_axi_mask_awcache   (m_axi_mask_awcache),
+      .m_axi_mask_awprot    (m_axi_mask_awprot),
+      .m_axi_mask_awqos     (m_axi_mask_awqos),
+      .m_axi_mask_wvalid    (m_axi_mask_wvalid),
+      .m_axi_mask_wready    (m_axi_mask_wready),
+      .m_axi_mask_wdata     (m_axi_mask_wdata),
+      .m_axi_mask_wstrb     (m_axi_mask_wstrb),
+      .m_axi_mask_wlast     (m_axi_mask_wlast),
+      .m_axi_mask_bvalid    (m_axi_mask_bvalid),
+      .m_axi_mask_bready    (m_axi_mask_bready),
+      .m_axi_mask_bid       (m_axi_mask_bid),
+      .m_axi_mask_bresp     (m_axi_mask_bresp),
+      .stats_regs_zone_valid(stats_regs_zone_valid),
+      .stats_regs_zone_count(stats_regs_zone_count),
+      .stats_regs_zone_frame(stats_regs_zone_frame),
+      .stats_regs_mask_error(stats_regs_mask_error),
+      .stats_gate_start     (stats_gate_start),
+      .wb_stats_closed      (wb_stats_closed),
+      .stats_fc_closed      (stats_fc_closed)
+  );
 
 endmodule
