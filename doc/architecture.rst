@@ -14,10 +14,13 @@ There are no clock-domain crossings.
                      |   ^ line done          |    ^    |  \
                      |   |                    |    |    |   +-> tracker (gain for next frame)
    apb -> regs <-----+   |           records  |    |    v
-                         |                    |    |  writeback -> m_axi_model AW/W/B
-                         +------------------- | -- | ----+
-                                              |    |     | fence
-                                  m_axi_model AR/R -> fetch
+           ^             |                    |    |  writeback -> m_axi_model AW/W/B
+           |             +------------------- | -- | ----+
+           |                                  |    |     | fence
+           |                      m_axi_model AR/R -> fetch
+           |
+           | zone counts     engine results -> chain entry -> morph -> stats -> m_axi_mask AW/W/B
+           +-------------------------------------------------------------+
 
 Units
 -----
@@ -61,6 +64,26 @@ Units
      - register file
      - APB4 subordinate, shadow and active copies, commit at start of frame,
        interrupt status and enable, error counters, gain readback
+   * - ``egb_stats_fork``
+     - chain entry
+     - second FIFO of ``OUT_CREDITS`` results toward the mask chain, class
+       conversion, engine credit once both FIFOs freed an entry
+   * - ``egb_morph``
+     - mask morphology
+     - opening and closing of the mask, 3x3 or 5x5
+   * - ``egb_stats``
+     - zone and tile statistics
+     - mask line packing, tile counts per 64x64 tile, zone counts with the
+       hand-over to the register file, frame completion joined with the
+       writeback's
+   * - ``egb_mask_writer``
+     - mask DMA
+     - 32-word buffer, bursts of up to 16 beats split at 4 KB and at line and
+       tile row ends, up to 8 bursts in flight, write error pulses
+   * - ``egb_stats_gate``
+     - snapshot hold
+     - holds a frame's first pixel at the engine input while two frames are
+       ahead of the statistics unit
 
 Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``,
 FIFOs through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every
@@ -77,8 +100,11 @@ snapshot of a parity into its own slot when it issues the first pixel of that
 frame, and it never issues a start of frame of parity ``p`` while a beat of
 parity ``p`` is still in its pipeline. The writeback and the tracker copy the
 engine's slot (``eng_snap``) when they take the first record or sample of a
-frame. Units behind the chain entry FIFO take what they need from the result
-beats themselves.
+frame. The morphology and the statistics copy the engine's slot when they
+take the first beat of a frame. Because they can lag the engine by more than a
+frame when frames are short, the engine's input holds the first pixel of a
+frame while two frames have entered the engine whose first beat the
+statistics unit has not taken (``egb_stats_gate``).
 
 The snapshot carries the frame sequence number (``seq``, 8 bits, incremented
 per frame), ``invalidate`` (every line of the map was set at this commit) and
@@ -138,8 +164,21 @@ Engine to output stage
 
 ``eng_out_valid`` and ``eng_out_result`` (``egb_result_t``), with no ready.
 One result per pixel, or a cut marker whose ``x`` holds the frame width. The
-output stage returns ``out_eng_credit`` per entry freed from its entry FIFO
-and starts with ``OUT_CREDITS``.
+engine starts with ``OUT_CREDITS`` and gets one back for every result that
+both the output stage and the mask chain have taken (see Mask chain).
+
+Mask chain
+~~~~~~~~~~
+
+``egb_stats_fork`` pushes every result that enters the output stage into its
+own FIFO as an ``egb_class_t`` and returns ``out_eng_credit`` to the engine
+once both FIFOs freed the entry. ``fork_morph_valid``, ``morph_fork_ready``
+and ``fork_morph_class`` feed the morphology, whose ``morph_stats_valid``,
+``stats_morph_ready`` and ``morph_stats_pix`` (``egb_mask_pix_t``) feed the
+statistics. The writeback's ``wb_fc_closed`` pulse passes through the
+statistics unit, which forwards it to the frame controller once the same
+frame's mask and tile writes have their responses too, so FRAME_DONE covers
+both ports.
 
 Engine and tracker
 ~~~~~~~~~~~~~~~~~~
@@ -236,6 +275,10 @@ Memories
      - 64 beats of 512 bits
      - two fakeram7_64x256
    * - line map, tracker bins, zone rectangles
+     - flops
+     -
+   * - chain entry FIFO, mask writer buffer (32 words of 128 bits), tile
+       counts, zone counts
      - flops
      -
 
