@@ -193,9 +193,11 @@ Pipelines and latencies
    * - engine
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on
-       consecutive clocks. Results and tracker samples leave 10 and 11
-       clocks after the odd pixel is taken, the pair record 27 clocks after
-       it. There are 26 stage registers after issue
+       consecutive clocks. Results and tracker samples leave 11 and 12
+       clocks after the odd pixel is taken, the pair record 30 clocks after
+       it. There are 29 stage registers after issue. No multiply, add or
+       compare feeds another within a stage, and the issue decision reads
+       credit and occupancy flags that are formed a clock ahead
    * - engine to output port
      - two clocks from the entry FIFO to ``m_axis_video`` through a two-entry
        skid buffer
@@ -213,7 +215,9 @@ The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124.
 Four places are held back because a frame that ends on a half beat leaves one
 record place of its last beat unused. The output stage's entry FIFO holds
 ``OUT_CREDITS`` (64) results. The top level passes both values to the engine
-and to the unit that owns the buffer.
+and to the unit that owns the buffer. Both lie well above what the engine
+pipeline holds itself, which at full rate is one record every second clock
+over its 30 clocks of depth and the results of its first 12 clocks.
 
 Memories
 --------
@@ -249,3 +253,73 @@ It ignores the fence until it has once seen ``closed`` low after reset,
 because the fence's reset value would otherwise look like a closed frame 0.
 The ordering rules and the protocol model that checked them are in the
 interface specification (Model memory traffic).
+
+Shadow classifier
+-----------------
+
+``egb_shadow`` works on one window step per clock. A step is an input pixel,
+or after a frame's last beat one of the ``W + 1`` steps of the drain, which
+stand for a line below the frame and a column to its right. Each step reads
+the two lines above it from the line buffer, forms the column sums of luma
+and background mean, and shifts them into a three-column window whose center
+is one line and one pixel behind the step. The step that starts a line
+closes the window of the previous line's last pixel with an empty column.
+
+The line buffer is one ``egb_ram_1p`` of five-pixel words (three
+fakeram7_256x256 at ``MAX_WIDTH`` 3840). A queue of two words is read ahead of
+the steps, and each finished word is written back the clock after its last
+step has passed the chroma compare. Writes take the port first. Reads run at
+most two words ahead and writes trail by at most two, so a word is never read
+for the next line before its write at widths of 64 and more.
+
+The arithmetic takes eight stages after the step is issued: the upper column
+sum and the chroma difference, the column sum and its absolute value, the
+chroma limit and the window shift, two adds of the window sums, the two ratio
+products, the two compares, and the class into a 16-entry output FIFO. Steps
+issue only while the FIFO has room for every output in flight, so the
+pipeline itself never stalls. A frame's first beat waits until the previous
+frame has left the pipeline, because the frame settings are single registers.
+
+Denoise blender
+---------------
+
+``egb_denoise`` has a result side and a class side that meet at a delay
+line. ``egb_denoise_window`` takes the results in pairs: the even pixel waits
+in a hold register until its odd partner arrives, and the pair is one window
+step. At most one step is issued every second clock, so the single-port line
+buffer (one 252-bit word per pair column, eight fakeram7_256x256) is read
+once and written once per step, the reads running up to two words ahead and
+the writes taking the port first. A step shifts its column into a window of
+three pair columns and hands the pair of centers two lines up to the filter,
+one pixel per clock. The step that starts a line closes the last pair of the
+line before with an outside column, and the drain issues two lines of steps
+without input.
+
+The background candidates of the incoming pair take eight stages beside the
+step (trust, weights, complements, products, sums, rounding, saturation) and
+are written into the step's word at the end, so they travel two lines with
+the samples. The spatial filter takes fourteen stages: differences, the
+threshold and the weighted terms, five levels of the adder tree, the
+reciprocal table, the product, its rounding, the strength products, their sum
+and the final rounding. The delay line is an ``egb_input_fifo`` of 42-bit
+entries, six to a word, 5,760 words in 23 fakeram7_256x256. The window issues
+a step only while the delay line has room for everything in flight, from a
+credit registered a clock ahead.
+
+``egb_denoise_mask`` keeps the background bits of two lines in sixteen-column
+words (two fakeram7_128x64), forms a column count per class, and after three
+more stages the feather weight of each pair it closes. Pairs wait in an
+eight-entry queue. ``egb_denoise_mix`` takes a pair and its two candidates,
+the even one first, and issues the even pixel in the clock it takes the odd
+candidate and the odd pixel in the next, through four stages of products,
+sums and rounding. A cut pair makes it discard candidates up to the end
+marker and then send the completion of an open line. ``egb_denoise_out`` packs
+eleven beats to a word, each line from a new word, into 704 words (three
+fakeram7_256x256), and starts a line only when the word holding its
+``tlast`` has been written.
+
+``make synth-unit UNIT=egb_denoise`` meets 360 MHz at the slow corner with
+113 ps to spare by the layout estimate, with 44,835 cells, 10,696 registers,
+34 fakeram7_256x256 and two fakeram7_128x64. Its latest path runs from the
+result input's delay of 700 ps through the input ready to the window's count
+of candidates in flight.
