@@ -6,20 +6,34 @@ module egb_stats_fork
     input  logic        clk,
     input  logic        rst_n,
     input  logic        eng_out_valid,
-    // the chain takes the position and the decision, the output stage the rest
+    // the shadow classifier counts positions itself, so these are not kept
     /* verilator lint_off UNUSEDSIGNAL */
     input  egb_result_t eng_out_result,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        out_fork_credit,
     output logic        fork_eng_credit,
-    output logic        fork_morph_valid,
-    input  logic        morph_fork_ready,
-    output egb_class_t  fork_morph_class
+    output logic        fork_shadow_valid,
+    input  logic        shadow_fork_ready,
+    output egb_result_t fork_shadow_result
 );
 
   localparam int unsigned PENDING_W = $clog2(OUT_CREDITS + 1);
 
-  egb_class_t entry_push;
+  // the result fields that the shadow classifier reads
+  typedef struct packed {
+    logic             cut;
+    logic             parity;
+    logic             pad;
+    logic             fg;
+    logic [11:0]      mu_rank0;
+    logic [11:0]      cmu_cb;
+    logic [11:0]      cmu_cr;
+    logic [PIX_W-1:0] luma;
+    logic [PIX_W-1:0] chroma;
+  } entry_t;
+
+  entry_t entry_push;
+  entry_t entry_head;
   // only the bound checker reads it
   /* verilator lint_off UNUSEDSIGNAL */
   logic entry_push_ready;
@@ -33,19 +47,18 @@ module egb_stats_fork
   // chain entry queue
   assign entry_push = '{
           cut: eng_out_result.cut,
-          sof: eng_out_result.sof,
-          eol: eng_out_result.eol,
-          eof: eng_out_result.eof,
-          pad: eng_out_result.pad,
           parity: eng_out_result.parity,
-          x: eng_out_result.x,
-          line: eng_out_result.line,
-          fg: eng_out_result.fg && !eng_out_result.pad,
-          shadow: 1'b0
+          pad: eng_out_result.pad,
+          fg: eng_out_result.fg,
+          mu_rank0: eng_out_result.mu_rank0,
+          cmu_cb: eng_out_result.cmu_cb,
+          cmu_cr: eng_out_result.cmu_cr,
+          luma: eng_out_result.luma,
+          chroma: eng_out_result.chroma
       };
 
   egb_fifo #(
-      .WIDTH($bits(egb_class_t)),
+      .WIDTH($bits(entry_t)),
       .DEPTH(OUT_CREDITS)
   ) u_entry (
       .clk       (clk),
@@ -53,15 +66,28 @@ module egb_stats_fork
       .push_valid(eng_out_valid),
       .push_ready(entry_push_ready),
       .push_data (entry_push),
-      .pop_valid (fork_morph_valid),
-      .pop_ready (morph_fork_ready),
-      .pop_data  (fork_morph_class),
+      .pop_valid (fork_shadow_valid),
+      .pop_ready (shadow_fork_ready),
+      .pop_data  (entry_head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign entry_pop = fork_morph_valid && morph_fork_ready;
+  always_comb begin
+    fork_shadow_result = '0;
+    fork_shadow_result.cut = entry_head.cut;
+    fork_shadow_result.parity = entry_head.parity;
+    fork_shadow_result.pad = entry_head.pad;
+    fork_shadow_result.fg = entry_head.fg;
+    fork_shadow_result.mu_rank0 = entry_head.mu_rank0;
+    fork_shadow_result.cmu_cb = entry_head.cmu_cb;
+    fork_shadow_result.cmu_cr = entry_head.cmu_cr;
+    fork_shadow_result.luma = entry_head.luma;
+    fork_shadow_result.chroma = entry_head.chroma;
+  end
+
+  assign entry_pop = fork_shadow_valid && shadow_fork_ready;
 
   // an engine credit once both the output stage and the chain freed the entry
   assign credit = ((out_pending_q != '0) || out_fork_credit) &&

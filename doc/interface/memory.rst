@@ -471,11 +471,16 @@ yet received). ``bready`` is high whenever the block is out of reset.
 A stalled port (AW, W or B) is absorbed until the 32 words are full, which
 takes at least 32 words of pixels, 2,048 pixels at a width that is a multiple
 of 64 and fewer at other widths, because the last word of every line is
-partial. After that the unit lowers its ready toward the mask chain, the
+partial. After that the unit lowers its ready toward the morphology, the
 chain stops the engine, and the frame controller's input FIFO takes the
 input until it overflows, when beats are dropped and counted as OVERFLOW.
 Between the engine and the two outputs no pixel is lost, duplicated or
 reordered.
+
+While the port takes every beat at once, the unit takes one beat per clock,
+except that the first pixel of every tile row waits one clock, and the first
+beat of a frame waits up to 9 clocks after the last beat of the previous frame
+while that frame's last tile row and its end are queued.
 
 Write errors
 ~~~~~~~~~~~~
@@ -630,13 +635,14 @@ so a tile row fits 128 bytes).
      - a model frame closed at the writeback and written here (pulse)
 
 The chain entry (``egb_stats_fork``) takes every engine result that enters the
-output stage into a FIFO of ``OUT_CREDITS`` entries as an ``egb_class_t``
-(``fg`` is the result's ``fg`` and not ``pad``, ``shadow`` is 0) and returns
-``out_eng_credit`` to the engine once both the output stage and the chain
-have freed the entry.
+output stage into a FIFO of ``OUT_CREDITS`` entries, keeping the fields that
+the shadow classifier reads (``cut``, ``parity``, ``pad``, ``fg``,
+``mu_rank0``, ``cmu_cb``, ``cmu_cr``, ``luma`` and ``chroma``; the others
+reach the classifier as zero), and returns ``out_eng_credit`` to the engine
+once both the output stage and the chain have freed the entry.
 
-The morphology and the statistics copy the snapshot slot of a frame's parity
-when they take its first beat, and the engine rewrites that slot when it
+The shadow classifier, the morphology and the statistics copy the snapshot
+slot of a frame's parity when they take its first beat, and the engine rewrites that slot when it
 starts the frame two later. The top level therefore holds the first pixel of
 a frame at the engine's input while two frames have entered the engine whose
 first beat the statistics unit has not yet taken.

@@ -6,17 +6,17 @@ module egb_stats_fork_chk
     parameter int unsigned OUT_CREDITS = 64,
     parameter int unsigned PENDING_W   = 7
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       eng_out_valid,
-    input logic                       entry_push_ready,
-    input logic                       out_fork_credit,
-    input logic                       fork_eng_credit,
-    input logic                       fork_morph_valid,
-    input logic                       morph_fork_ready,
-    input egb_class_t                 fork_morph_class,
-    input logic       [PENDING_W-1:0] out_pending_q,
-    input logic       [PENDING_W-1:0] chain_pending_q
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        eng_out_valid,
+    input logic                        entry_push_ready,
+    input logic                        out_fork_credit,
+    input logic                        fork_eng_credit,
+    input logic                        fork_shadow_valid,
+    input logic                        shadow_fork_ready,
+    input egb_result_t                 fork_shadow_result,
+    input logic        [PENDING_W-1:0] out_pending_q,
+    input logic        [PENDING_W-1:0] chain_pending_q
 );
 
   int held_q;
@@ -41,17 +41,15 @@ module egb_stats_fork_chk
   else $error("freed entries beyond the credits");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fork_morph_valid && !morph_fork_ready |=> fork_morph_valid && $stable(
-      fork_morph_class
+      fork_shadow_valid && !shadow_fork_ready |=> fork_shadow_valid && $stable(
+      fork_shadow_result
   ))
   else $error("chain beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fork_morph_valid && !fork_morph_class.cut && fork_morph_class.pad |-> !fork_morph_class.fg)
+      fork_shadow_valid && !fork_shadow_result.cut && fork_shadow_result.pad |->
+      !fork_shadow_result.fg)
   else $error("padding pixel entered the chain as foreground");
-
-  assert property (@(posedge clk) disable iff (!rst_n) fork_morph_valid |-> !fork_morph_class.shadow)
-  else $error("shadow class without a shadow classifier");
 
   // the credit pulse of the output stage is checked with that unit
   logic unused_fields;
