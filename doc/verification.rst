@@ -24,7 +24,10 @@ Models
      - Use
    * - fixed-point engine and tracker model (``dv/model``)
      - bit-exact records, results, tracker samples and gains, written from
-       `Pixel processing` and `Illumination tracker`
+       `Pixel processing` and `Illumination tracker`. The engine model stops
+       on a written record that breaks the order rule of `Pixel processing`,
+       section Sort. The tracker model is also built as a shared library, from
+       which the tracker's stimulus scripts take their expected gains
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
        disagreement and noise figures
@@ -32,9 +35,29 @@ Models
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
        calling the engine and tracker models
-   * - tracker reference (``dv/tracker``)
-     - a short Python computation of the tracker's formulas, used by the
-       tracker's own testbench
+   * - shadow classifier model (``dv/top/model/egb_shadow_model.cpp``)
+     - the classes of one frame from its engine results and settings, written
+       from `Shadow classifier` by an engineer who read neither the RTL nor
+       the shadow reference: window sums, ratio products, chroma test,
+       padding, mono, shadow off and the pixels sent before a cut marker. It
+       gives the expected classes of ``test-shadow-model`` and is part of the
+       block model, for the top-level check once the classifier is connected
+   * - shadow reference (``dv/shadow/shadow_ref.py``)
+     - a NumPy computation of the same rules, written by the classifier's
+       designer, which gives the expected classes of ``test-shadow``. It
+       agrees with the shadow classifier model on every pixel of the
+       reference's own sets
+   * - denoise reference (``dv/denoise/denoise_ref.py``)
+     - a NumPy computation of the denoise blender's background and spatial
+       candidates, feather weights, blend and cut-frame output from the rules
+       of `Denoise blender`, used by the blender's own testbench. It was
+       written by the blender's designer, so a misreading of the
+       specification shared by both would pass. The block model written by a
+       verifier is the independent check once the blender is connected at
+       the top.
+   * - morphology reference (``dv/morph/morph_ref.py``)
+     - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
+       the class rule of `Mask morphology`
    * - AXI4 memory (``dv/common/axi_mem.h``)
      - per-burst latency, random ready and valid deassertion on every
        channel, SLVERR and DECERR injection, protocol checks on the manager
@@ -67,10 +90,48 @@ Testbenches
      - mixture engine
      - random records and pixels against the fixed-point model, pixel by
        pixel and record by record, with tight and roomy credits
-   * - ``test-tracker``, ``test-model``
+   * - ``test-tracker``, ``test-tracker-reset``, ``test-model``
      - illumination tracker
-     - static, +30%, -30% and dark-walker scenes plus random frames against
-       the Python reference and against the fixed-point tracker model
+     - static, +30%, -30% and dark-walker scenes, directed and random frames
+       and frames after reset, with expected gains from the fixed-point
+       tracker model (``test-tracker``, ``test-tracker-reset``), and random
+       frames against the same model in a C++ harness (``test-model``)
+   * - ``test-shadow``
+     - shadow classifier
+     - random results with patches whose luma and mean sit exactly on the
+       ratio limits and one LSB to either side, chroma samples near the
+       limit, mono and color, shadow off, padding, widths 64, 130 and 3840,
+       heights 32 and 33, cut frames followed by good frames, cuts around the
+       one-line delay and a marker with no pixel, random valid and ready
+       deassertion, back-to-back frames, and the drain and blanking bounds
+   * - ``test-shadow-model``
+     - shadow classifier
+     - the testbench of ``test-shadow`` with expected classes from the shadow
+       classifier model: random scenes with shadow patches, initialized
+       pairs, short lines and lone padding pixels, widths 64, 65, 130 and
+       3840, heights 32 and 33 and a 64x2160 run, runs of cut frames with cuts at 0, 1, W,
+       W + 1, W + 2 and in the last line, the drain and blanking bounds,
+       and a set with a window or chroma sample of each edge and inner
+       position put exactly on ``shadow_lo``, ``shadow_hi`` or the chroma
+       limit and one LSB to either side (limits 0 and 255, lo equal to and
+       above hi, mono, shadow off). The sets of ``test-shadow`` run again
+       with the model's classes, and the generator fails when a boundary
+       kind has no pixel
+   * - ``test-morph``
+     - mask morphology
+     - random masks with shadow bits and padding, 3x3 and 5x5, widths 64,
+       65, 130 and 3840, cut frames and edge cases against SciPy, and the
+       drain and blanking bounds
+   * - ``test-denoise``
+     - denoise blender
+     - random results and clean classes with padding, straps, foreground
+       and shadow blobs, widths 64, 130 and 3840, heights 32 and 33,
+       strength 0, 7 and 15, mono and color, random valid and ready on both
+       inputs and on the port, classes held back only by the results they
+       depend on, cut frames whose output ends at the start, middle and end
+       of a line or before the first pixel, back-to-back frames, a check in
+       every clock that a started line goes on at one pixel per clock, and
+       the drain and hold-off bounds
    * - ``sweep``
      - fixed-point model
      - precision sweep against the double model at alpha 1/16, 1/32, 1/256
@@ -144,6 +205,68 @@ its result is printed.
      - gain exactly one on a static scene, +30% and -30% steps followed in
        one frame, no gain from a dark walker over a tenth of the frame, a
        frozen zone under a step
+   * - ``top_left_object``
+     - a red box (Cb 480, Cr 700) put down on a grey floor (Cr 512) at the
+       reset values of the registers, foreground by luma and then by chroma,
+       and background from the frame given under Absorption time
+   * - ``top_chroma_box``
+     - the Cr of a box steps from 512 to 560 while its luma stays, so its
+       pairs are background by luma and foreground by chroma. The chroma
+       means learn in every frame and the pairs return to background after
+       28 frames
+   * - ``top_color_switch``
+     - MODE.COLOR set at the frame boundary where a mono source with neutral
+       chroma turns to color. The switch invalidates the model, so no pixel
+       is foreground in any frame after the first
+   * - ``top_color_light_up``
+     - a +30% step on patches of saturated color: the gain read after the
+       step frame lies within 0x5000 to 0x5600 as in ``top_track_up``, and
+       every pixel is background again in the next frame, the chroma offsets
+       included
+
+The ``mask_fg`` lines of a case bound the number of foreground pixels in a
+rectangle, frame by frame. The mask is not yet on a port, so the counts come
+from the block model's per-pixel results, whose records the harness compares
+with the block's bit for bit. Every frame of the range must have been
+processed in full, or the check fails.
+
+Absorption time
+~~~~~~~~~~~~~~~
+
+An object put down on a converged background matches no component in its
+first frame, so it replaces slot 2 with weight w_init. After the
+renormalization of that frame the background component keeps
+
+  w_b = (1 - alpha) / (1 - alpha + w_init)
+
+From then on the object's component matches in every frame and the
+background component's weight falls by the factor (1 - alpha) per frame. The
+object's component is sorted behind the background component until its
+w/sigma is the larger one, which with similar variances takes until the
+weights cross near one half. Before that, the cumulative weight ahead of the
+object is w_b (1 - alpha)^(k - 1) in frame k after the arrival, so the object
+is background by luma from the first frame k for which
+
+  w_b (1 - alpha)^(k - 1) < T
+
+With the reset values alpha = 1/32, T = 0.7 and w_init = 0.05, w_b = 0.951
+and k = 11.
+
+A colored object is then still foreground by chroma. Both pixels of its pairs
+are now background by luma, so the chroma means are updated in every frame
+and the chroma distance shrinks by the factor (1 - alpha) per update. The
+pair is background once q0 (1 - alpha)^(2j) <= ``chroma_thresh`` after j
+updates, where q0 is the squared chroma distance at the start. The red box of
+``top_left_object`` starts at q0 = 32^2 + 188^2 = 36,368, and with the
+threshold at 400 it needs j = 72. The whole absorption therefore takes
+11 + 72 = 83 frames. The box is put down at frame 20, and the case checks
+that it is foreground from frame 20 to frame 101 and that no pixel of the
+frame is foreground from frame 103 on. In frame 102 the squared distance lies
+within 0.2% of the threshold, so that frame is only compared bit for bit.
+
+The box of ``top_chroma_box`` is background by luma throughout and starts at
+q0 = 48^2, so it is foreground up to frame 27 after the step and background
+from frame 28 (j = 28).
 
 Cover points
 ------------
@@ -154,7 +277,9 @@ padding in the pair; half pair; gain above and below one; carry gain; mono
 and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
 stable samples; a match at each rank; no match with and without replacement;
 foreground by chroma; weights reaching one; a cut after an odd pixel and at a
-line end.
+line end; a written record that is out of order when slot 0 is read at full
+precision, and one of those where the clamp of slot 0's coarse variance
+decided the order.
 
 The DMA and top-level testbenches reach their cover points through directed
 cases rather than counters: bursts split at 4 KB and straddling lines (widths
@@ -172,11 +297,9 @@ release. They are kept here so that they are written with those units.
 
 * A thin bright strap over a converged background under 5x5 morphology must
   stay visible in the denoised output.
-* A left object, a mono to color switch and a lighting step on a colored
-  scene must all return to background.
 * Output noise on converged background at alpha 1/32 within 1.5 dB of the
   EMA floor.
-* Morphology output equal to SciPy's binary opening and closing.
+* Morphology and shadow classes at the top level against the block model.
 * Zone and tile counts against the model, and the zone bank swap against an
   APB read.
 
