@@ -158,9 +158,12 @@ module egb_top
   logic gate_eng_valid;
   logic eng_gate_ready;
   logic fork_eng_credit;
-  logic fork_morph_valid;
-  logic morph_fork_ready;
-  egb_class_t fork_morph_class;
+  logic fork_shadow_valid;
+  logic shadow_fork_ready;
+  egb_result_t fork_shadow_result;
+  logic shadow_morph_valid;
+  logic morph_shadow_ready;
+  egb_class_t shadow_morph_pix;
   logic morph_stats_valid;
   logic stats_morph_ready;
   egb_mask_pix_t morph_stats_pix;
@@ -400,15 +403,32 @@ module egb_top
   egb_stats_fork #(
       .OUT_CREDITS(OUT_CREDITS)
   ) u_stats_fork (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .eng_out_valid   (eng_out_valid),
-      .eng_out_result  (eng_out_result),
-      .out_fork_credit (out_fork_credit),
-      .fork_eng_credit (fork_eng_credit),
-      .fork_morph_valid(fork_morph_valid),
-      .morph_fork_ready(morph_fork_ready),
-      .fork_morph_class(fork_morph_class)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .eng_out_valid     (eng_out_valid),
+      .eng_out_result    (eng_out_result),
+      .out_fork_credit   (out_fork_credit),
+      .fork_eng_credit   (fork_eng_credit),
+      .fork_shadow_valid (fork_shadow_valid),
+      .shadow_fork_ready (shadow_fork_ready),
+      .fork_shadow_result(fork_shadow_result)
+  );
+
+  egb_shadow #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_shadow (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .res_shadow_valid  (fork_shadow_valid),
+      .shadow_res_ready  (shadow_fork_ready),
+      .res_shadow_result (fork_shadow_result),
+      .eng_snap          (eng_snap),
+      .shadow_morph_valid(shadow_morph_valid),
+      .morph_shadow_ready(morph_shadow_ready),
+      .shadow_morph_pix  (shadow_morph_pix),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .shadow_idle       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   egb_morph #(
@@ -416,9 +436,9 @@ module egb_top
   ) u_morph (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .cls_morph_valid  (fork_morph_valid),
-      .morph_cls_ready  (morph_fork_ready),
-      .cls_morph_pix    (fork_morph_class),
+      .cls_morph_valid  (shadow_morph_valid),
+      .morph_cls_ready  (morph_shadow_ready),
+      .cls_morph_pix    (shadow_morph_pix),
       .eng_snap         (eng_snap),
       .morph_stats_valid(morph_stats_valid),
       .stats_morph_ready(stats_morph_ready),
