@@ -6,7 +6,7 @@ module egb_stats_fork
     input  logic        clk,
     input  logic        rst_n,
     input  logic        eng_out_valid,
-    // the shadow classifier counts positions itself, so these are not kept
+    // positions are counted again behind the queue, the rest is the output stage's
     /* verilator lint_off UNUSEDSIGNAL */
     input  egb_result_t eng_out_result,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -19,9 +19,12 @@ module egb_stats_fork
 
   localparam int unsigned PENDING_W = $clog2(OUT_CREDITS + 1);
 
-  // the result fields that the shadow classifier reads
+  // the result fields that the shadow classifier and its checker read
   typedef struct packed {
     logic             cut;
+    logic             sof;
+    logic             eol;
+    logic             eof;
     logic             parity;
     logic             pad;
     logic             fg;
@@ -43,10 +46,15 @@ module egb_stats_fork
   logic [PENDING_W-1:0] out_pending_q;
   logic [PENDING_W-1:0] chain_pending_q;
   logic credit;
+  logic [COORD_W-1:0] x_q;
+  logic [COORD_W-1:0] line_q;
 
   // chain entry queue
   assign entry_push = '{
           cut: eng_out_result.cut,
+          sof: eng_out_result.sof,
+          eol: eng_out_result.eol,
+          eof: eng_out_result.eof,
           parity: eng_out_result.parity,
           pad: eng_out_result.pad,
           fg: eng_out_result.fg,
@@ -74,17 +82,39 @@ module egb_stats_fork
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // positions counted again in raster order, so the queue need not hold them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_q <= '0;
+      line_q <= '0;
+    end else if (entry_pop && !entry_head.cut) begin
+      x_q <= entry_head.eol ? '0 : fork_shadow_result.x + 1'b1;
+      line_q <= fork_shadow_result.line + COORD_W'(entry_head.eol);
+    end
+  end
+
+  // The beat reads as zero while the queue is empty, because the classifier's
+  // ready looks at the cut flag whether or not valid is set.
   always_comb begin
     fork_shadow_result = '0;
-    fork_shadow_result.cut = entry_head.cut;
-    fork_shadow_result.parity = entry_head.parity;
-    fork_shadow_result.pad = entry_head.pad;
-    fork_shadow_result.fg = entry_head.fg;
-    fork_shadow_result.mu_rank0 = entry_head.mu_rank0;
-    fork_shadow_result.cmu_cb = entry_head.cmu_cb;
-    fork_shadow_result.cmu_cr = entry_head.cmu_cr;
-    fork_shadow_result.luma = entry_head.luma;
-    fork_shadow_result.chroma = entry_head.chroma;
+    if (fork_shadow_valid) begin
+      fork_shadow_result.cut = entry_head.cut;
+      fork_shadow_result.sof = entry_head.sof;
+      fork_shadow_result.eol = entry_head.eol;
+      fork_shadow_result.eof = entry_head.eof;
+      fork_shadow_result.parity = entry_head.parity;
+      fork_shadow_result.pad = entry_head.pad;
+      fork_shadow_result.fg = entry_head.fg;
+      fork_shadow_result.mu_rank0 = entry_head.mu_rank0;
+      fork_shadow_result.cmu_cb = entry_head.cmu_cb;
+      fork_shadow_result.cmu_cr = entry_head.cmu_cr;
+      fork_shadow_result.luma = entry_head.luma;
+      fork_shadow_result.chroma = entry_head.chroma;
+      if (!entry_head.cut && !entry_head.sof) begin
+        fork_shadow_result.x = x_q;
+        fork_shadow_result.line = line_q;
+      end
+    end
   end
 
   assign entry_pop = fork_shadow_valid && shadow_fork_ready;

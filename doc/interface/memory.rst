@@ -635,11 +635,13 @@ so a tile row fits 128 bytes).
      - a model frame closed at the writeback and written here (pulse)
 
 The chain entry (``egb_stats_fork``) takes every engine result that enters the
-output stage into a FIFO of ``OUT_CREDITS`` entries, keeping the fields that
-the shadow classifier reads (``cut``, ``parity``, ``pad``, ``fg``,
-``mu_rank0``, ``cmu_cb``, ``cmu_cr``, ``luma`` and ``chroma``; the others
-reach the classifier as zero), and returns ``out_eng_credit`` to the engine
-once both the output stage and the chain have freed the entry.
+output stage into a FIFO of ``OUT_CREDITS`` entries, and returns
+``out_eng_credit`` to the engine once both the output stage and the chain
+have freed the entry. The FIFO keeps ``cut``, ``sof``, ``eol``, ``eof``,
+``parity``, ``pad``, ``fg``, ``mu_rank0``, ``cmu_cb``, ``cmu_cr``, ``luma``
+and ``chroma``. ``x`` and ``line`` are counted again at its output, a cut
+beat carries them as zero, and the other fields reach the shadow classifier
+as zero.
 
 The shadow classifier, the morphology and the statistics copy the snapshot
 slot of a frame's parity when they take its first beat, and the engine rewrites that slot when it
