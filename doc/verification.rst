@@ -423,8 +423,8 @@ release. They are kept here so that they are written with those units.
 * A thin bright strap over a converged background under 5x5 morphology must
   stay visible in the denoised output, and the output noise on converged
   background at alpha 1/32 must lie within 1.5 dB of the EMA floor, checked
-  at the top. Both are measured on the models (``strap-model``,
-  ``noise-model``).
+  at the top once the blender is connected. Both are measured on the models
+  (``strap-model``, ``noise-model``).
 * The zone bank swap in the cycle of an APB read. The harness reads the bank
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
