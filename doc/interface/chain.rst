@@ -440,15 +440,36 @@ Background candidate
 ^^^^^^^^^^^^^^^^^^^^
 
 A pixel is eligible for the background blend (``elig``) when it is not
-padding and either ``matched`` or ``near_rank0`` is set. Its target is
-t = ``mu_match`` (Q10.2), which the engine sets to ``mu_rank0`` for a pixel
-that matched nothing. Its trust c (Q0.8, 0 to 256) is
+padding and either ``matched`` or ``near_rank0`` is set. Its target t (Q10.2)
+and its trust c (Q0.8, 0 to 256) are
 
-* c = min(2 * ``confidence``, 256) when ``matched`` is set
-* c = 256 when ``matched`` is clear and ``near_rank0`` is set
-* c = 0 otherwise
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 24 44
 
-so a matched component of weight one half or more is trusted fully. With s
+   * - ``near_rank0``
+     - ``matched``
+     - t
+     - c
+   * - 1
+     - 0 or 1
+     - ``mu_rank0``
+     - 256
+   * - 0
+     - 1
+     - ``mu_match``
+     - min(2 * ``confidence``, 256)
+   * - 0
+     - 0
+     - ``mu_match``
+     - 0
+
+A pixel within five rank-0 standard deviations is drawn to the rank-0 mean
+with full trust, whichever slot it matched, because a tail sample of the
+background often matches a weak component that an earlier tail sample
+created in slot 1 or 2. A matched pixel farther out keeps the mean of its
+own component, trusted fully once that component's weight is one half or
+more. With s
 = ``cfg.denoise_strength`` and the strength table S below, the luma weight is
 w = S[s] * c (Q0.16, at most 65,536) and, with x the pixel's ``luma``,
 
@@ -554,8 +575,8 @@ Special pixels and settings
 * Padding pixels are sent as video black (64, 512), as the output stage
   sends them. They take no part in their neighbours' filters, are never
   eligible, and their class counts in the feather window like any other.
-* A pixel of an initialized pair has ``matched`` 1, ``confidence`` 255 and
-  ``mu_match`` x << 2, so B_y equals its luma. Its chroma means are its own
+* A pixel of an initialized pair has ``near_rank0`` 1 and ``mu_rank0``
+  x << 2, so B_y equals its luma. Its chroma means are its own
   samples, so B_c equals its chroma.
 * A frozen pixel is treated like any other.
 * Strength 0 gives S = 0, w = wc = 0 and the filter threshold 0, so B and F
@@ -783,8 +804,8 @@ rules of the morphology.
 
 Each input must hold exactly ``W`` pixels per line and ``H`` lines per
 complete frame, with ``eol`` on every pixel ``x = W-1`` and ``eof`` on the
-last pixel of the frame. The result fields ``zone_hit``, ``match_rank``,
-``mu_rank0`` and ``fg`` are not used.
+last pixel of the frame. The result fields ``zone_hit``, ``match_rank`` and
+``fg`` are not used.
 
 Memories
 ^^^^^^^^
@@ -820,23 +841,24 @@ Targets
 The blend is chosen for the requirements' three figures, which are checked at
 the top once the unit is connected:
 
-* Noise on converged background. At strength 15 a matched pixel of a
-  converged background has ``confidence`` 255, so c = 256, w = 65,536 and
-  q = 12, and it is sent as rne(``mu_match``, 2). The mean before the
-  update is an exponential average of earlier samples only, whose noise
-  power is alpha / (2 - alpha) of the input's, -18.0 dB at alpha = 1/32. The
-  rounding to 10 bits adds 1/12 LSB\ :sup:`2`, which keeps the figure within
-  1.5 dB for an input noise of at least 4 LSB rms. A pixel that the engine
-  leaves unmatched but that lies within five standard deviations takes the
-  rank-0 mean with full trust, so the tails of the noise are averaged as
-  well.
+* Noise on converged background. At strength 15 a background pixel within
+  five rank-0 standard deviations has c = 256, so w = 65,536, and inside a
+  background region (q = 12) it is sent as rne(``mu_rank0``, 2), whichever
+  slot it matched. The rank-0 mean before the update is an exponential
+  average of earlier samples only, whose noise power is alpha / (2 - alpha)
+  of the input's, -18.0 dB at alpha = 1/32. The rounding to 10 bits adds
+  1/12 LSB\ :sup:`2`, which keeps the figure within 1.5 dB for an input
+  noise of at least 4 LSB rms. The tails of the noise are averaged as well,
+  up to five standard deviations, even where they match a weak component of
+  their own.
 * A thin object. A strap four pixels wide that the 5x5 opening removes from
-  the mask is background by class but matched to no background component
-  and far from the rank-0 mean, so it takes the spatial candidate. Each of
-  its pixels is sent within TH = 2s (30 at strength 15) of its input luma,
-  because the filter leaves out every neighbour beyond TH, the background
-  at 500 included. Once the engine has learned the strap as a component of
-  its own, a matched strap pixel is drawn toward that component's mean,
-  which is the strap's own luma.
+  the mask is background by class, but it is matched to no component and
+  far from the rank-0 mean, so c = 0 and it takes the spatial candidate.
+  Each of its pixels is sent within TH = 2s (30 at strength 15) of its input
+  luma, because the filter leaves out every neighbour beyond TH, the
+  background at 500 included. Once the engine has learned the strap as a
+  component of its own, a matched strap pixel is drawn toward that
+  component's mean by its confidence, and once the component reaches rank 0
+  the rank-0 mean is the strap's own luma.
 * Shadows. A shadow pixel always takes the spatial candidate, so it is sent
   within TH of its input and is never drawn to the unshadowed mean.
