@@ -139,7 +139,8 @@ Testbenches
    * - ``test-denoise``
      - denoise blender
      - random results and clean classes with padding, straps, foreground
-       and shadow blobs, widths 64, 130 and 3840, heights 32 and 33,
+       and shadow blobs, pixels near the rank-0 mean that matched slot 1 or
+       2 with a mean of their own, widths 64, 130 and 3840, heights 32 and 33,
        strength 0, 7 and 15, mono and color, random valid and ready on both
        inputs and on the port, classes held back only by the results they
        depend on, cut frames whose output ends at the start, middle and end

@@ -247,7 +247,7 @@ module egb_denoise_window
     pixel.matched = result.matched;
     pixel.near_rank0 = near_rank0;
     pixel.confidence = result.confidence;
-    pixel.target = result.mu_match;
+    pixel.target = near_rank0 ? result.mu_rank0 : result.mu_match;
     pixel.chroma_mean = result.x[0] ? result.cmu_cr : result.cmu_cb;
     pixel.luma = result.luma;
     pixel.chroma = result.chroma;
@@ -530,17 +530,19 @@ module egb_denoise_window
     end
   end
 
-  // stage 1: trust of each pixel
+  // stage 1: trust of each pixel, full near the rank-0 mean whatever the match
   always_ff @(posedge clk) begin
     if (bg_valid_q[1]) begin
       for (int side = 0; side < 2; side++) begin
         elig2_q[side] <= !bg_step_q[0].pix[side].pad
             && (bg_step_q[0].pix[side].matched || bg_step_q[0].pix[side].near_rank0);
-        if (bg_step_q[0].pix[side].matched) begin
+        if (bg_step_q[0].pix[side].near_rank0) begin
+          trust2_q[side] <= Q8_ONE;
+        end else if (bg_step_q[0].pix[side].matched) begin
           trust2_q[side] <= bg_step_q[0].pix[side].confidence[7] ? Q8_ONE
               : {bg_step_q[0].pix[side].confidence, 1'b0};
         end else begin
-          trust2_q[side] <= bg_step_q[0].pix[side].near_rank0 ? Q8_ONE : '0;
+          trust2_q[side] <= '0;
         end
       end
     end

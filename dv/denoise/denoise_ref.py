@@ -78,11 +78,12 @@ def denoise(frame):
     thresh = 2 * frame["strength"]
     odd = (np.arange(width) & 1).astype(bool)[np.newaxis, :]
 
-    # background candidate
-    trust = np.where(matched, np.minimum(2 * conf, 256), np.where(near, 256, 0))
+    # background candidate, near the rank-0 mean its mean with full trust
+    trust = np.where(near, 256, np.where(matched, np.minimum(2 * conf, 256), 0))
+    target = np.where(near, frame["rank0"], frame["mu"]).astype(np.int64)
     elig = ~pad & (matched | near)
     weight = strength * trust
-    b_luma = np.minimum(rne((luma << 2) * (65536 - weight) + weight * frame["mu"], 18), 1023)
+    b_luma = np.minimum(rne((luma << 2) * (65536 - weight) + weight * target, 18), 1023)
     partner = trust.reshape(height, width // 2, 2)
     trust_min = np.repeat(partner.min(axis=2), 2, axis=1)
     chroma_weight = strength * trust_min if frame["color"] else np.zeros_like(trust_min)
@@ -191,10 +192,16 @@ def random_frame(rng, width, height, color, strength):
         matched[:, x:x + 4] = False
     cls = np.where(rng.random(cls.shape) < 0.02, rng.integers(0, 3, size=cls.shape), cls)
 
-    near = ~matched & (rng.random(mean.shape) < 0.5)
+    near = rng.random(mean.shape) < np.where(matched, 0.6, 0.5)
     conf = np.where(rng.random(mean.shape) < 0.6, rng.integers(128, 256, size=mean.shape),
                     rng.integers(0, 256, size=mean.shape))
     conf = np.where(matched, conf, 0)
+    # a match in slot 1 or 2 has a mean of its own, slot 0 and no match give the rank-0 mean
+    other_slot = matched & (rng.random(mean.shape) < 0.4)
+    rank0 = np.where(other_slot, np.clip(mu + rng.integers(-400, 401, size=mean.shape), 0, 4095),
+                     mu)
+    rank0 = np.where(other_slot & (rng.random(mean.shape) < 0.02),
+                     rng.choice([0, 4095], size=mean.shape), rank0)
 
     # padding at the ends of some lines, as the frame controller makes it
     pad = np.zeros((height, width), dtype=bool)
@@ -206,11 +213,12 @@ def random_frame(rng, width, height, color, strength):
     matched = matched & ~pad
     near = near & ~pad
     conf = np.where(pad, 0, conf)
+    rank0 = np.where(pad, mu, rank0)
 
     return {
         "width": width, "height": height, "color": color, "strength": strength,
         "pad": pad, "matched": matched, "near": near, "conf": conf, "luma": luma,
-        "chroma": chroma, "mu": mu, "cb": cb, "cr": cr, "cls": cls,
+        "chroma": chroma, "mu": mu, "rank0": rank0, "cb": cb, "cr": cr, "cls": cls,
     }
 
 
@@ -231,10 +239,10 @@ def write_frame(out, frame, result_cut, mask_cut):
         row = []
         for x in range(width):
             n = y * width + x
-            row.append("{:x}{:02x}{:03x}{:03x}{:03x}{:03x}{:03x}{:x}{:03x}{:03x}".format(
+            row.append("{:x}{:02x}{:03x}{:03x}{:03x}{:03x}{:03x}{:03x}{:x}{:03x}{:03x}".format(
                 flags[y, x], frame["conf"][y, x], frame["luma"][y, x], frame["chroma"][y, x],
-                frame["mu"][y, x], frame["cb"][y, x], frame["cr"][y, x], frame["cls"][y, x],
-                flat_luma[n], flat_chroma[n]))
+                frame["mu"][y, x], frame["rank0"][y, x], frame["cb"][y, x], frame["cr"][y, x],
+                frame["cls"][y, x], flat_luma[n], flat_chroma[n]))
         out.write("".join(row) + "\n")
 
 

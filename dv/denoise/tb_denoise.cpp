@@ -17,7 +17,7 @@
 
 namespace {
 
-constexpr int kCharsPerPixel = 25;
+constexpr int kCharsPerPixel = 28;
 
 struct Pixel {
   uint8_t pad = 0;
@@ -27,6 +27,7 @@ struct Pixel {
   uint16_t luma = 0;
   uint16_t chroma = 0;
   uint16_t mu = 0;
+  uint16_t rank0 = 0;
   uint16_t cb = 0;
   uint16_t cr = 0;
   uint8_t cls = 0;
@@ -102,11 +103,12 @@ bool read_frames(const std::string& path, std::vector<Frame>& frames) {
           p.luma = hex_field(line, at + 3, 3);
           p.chroma = hex_field(line, at + 6, 3);
           p.mu = hex_field(line, at + 9, 3);
-          p.cb = hex_field(line, at + 12, 3);
-          p.cr = hex_field(line, at + 15, 3);
-          p.cls = hex_field(line, at + 18, 1);
-          p.expect_luma = hex_field(line, at + 19, 3);
-          p.expect_chroma = hex_field(line, at + 22, 3);
+          p.rank0 = hex_field(line, at + 12, 3);
+          p.cb = hex_field(line, at + 15, 3);
+          p.cr = hex_field(line, at + 18, 3);
+          p.cls = hex_field(line, at + 21, 1);
+          p.expect_luma = hex_field(line, at + 22, 3);
+          p.expect_chroma = hex_field(line, at + 25, 3);
         }
       }
       frames.push_back(std::move(frame));
@@ -254,7 +256,7 @@ void Bench::drive_results() {
       return;
     }
     res_presenting_ = true;
-    dut_->res_noise = rng_();
+    dut_->res_noise = rng_() & 0x7ffff;
   }
   dut_->res_valid = 1;
   dut_->res_parity = parity;
@@ -268,7 +270,7 @@ void Bench::drive_results() {
     dut_->res_line = res_pos_ / frame.width;
     dut_->res_confidence = 0;
     dut_->res_luma = dut_->res_chroma = 0;
-    dut_->res_mu_match = dut_->res_cmu_cb = dut_->res_cmu_cr = 0;
+    dut_->res_mu_match = dut_->res_mu_rank0 = dut_->res_cmu_cb = dut_->res_cmu_cr = 0;
     return;
   }
   const int x = static_cast<int>(res_pos_ % frame.width);
@@ -287,6 +289,7 @@ void Bench::drive_results() {
   dut_->res_luma = p.luma;
   dut_->res_chroma = p.chroma;
   dut_->res_mu_match = p.mu;
+  dut_->res_mu_rank0 = p.rank0;
   dut_->res_cmu_cb = p.cb;
   dut_->res_cmu_cr = p.cr;
 }

@@ -19,9 +19,10 @@ module tb_denoise_top
     input  logic [      PIX_W-1:0] res_luma,
     input  logic [      PIX_W-1:0] res_chroma,
     input  logic [           11:0] res_mu_match,
+    input  logic [           11:0] res_mu_rank0,
     input  logic [           11:0] res_cmu_cb,
     input  logic [           11:0] res_cmu_cr,
-    input  logic [           31:0] res_noise,
+    input  logic [           18:0] res_noise,
     input  logic                   mask_valid,
     output logic                   mask_ready,
     input  logic                   mask_cut,
@@ -68,7 +69,7 @@ module tb_denoise_top
     res_result.matched = res_matched;
     res_result.match_rank = res_noise[18:17];
     res_result.mu_match = res_mu_match;
-    res_result.mu_rank0 = res_noise[30:19];
+    res_result.mu_rank0 = res_mu_rank0;
     res_result.cmu_cb = res_cmu_cb;
     res_result.cmu_cr = res_cmu_cr;
     res_result.confidence = res_confidence;
