@@ -23,6 +23,14 @@ constexpr int kMeasureFrames = 50;
 constexpr uint32_t kAlpha = 0x0800;
 constexpr double kMargin = 1.5;
 
+// the blender model's own flag from the fetched record against the engine model's result
+void check_near(bool fetched_flag, const Result& result) {
+  if (fetched_flag == result.near_rank0) return;
+  std::fprintf(stderr, "near_rank0 of line %u x %u: %d from the record, %d in the engine result\n",
+               result.line, result.x, fetched_flag, result.near_rank0);
+  std::exit(1);
+}
+
 // the square opening and closing of the morphology with the area outside the frame as background
 std::vector<uint8_t> square_pass(const std::vector<uint8_t>& in, uint32_t width, uint32_t height,
                                  int radius, bool dilate) {
@@ -150,6 +158,7 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
         fixed[pair] = out.rec;
         for (int p = 0; p < 2; p++) {
           const size_t at = static_cast<size_t>(line) * width + x + p;
+          check_near(flags[p], out.res[p]);
           results[at] = out.res[p];
           near[at] = flags[p];
           fg_fixed[at] = out.res[p].fg;
@@ -291,6 +300,7 @@ StrapFigures run_strap(uint64_t seed, int settle_frames, int object_frames) {
         const egb::PairOut out = egb::process_pair(cfg, pix, records[pair], false, egb::kGainOne);
         records[pair] = out.rec;
         for (int p = 0; p < 2; p++) {
+          check_near(flags[p], out.res[p]);
           results[static_cast<size_t>(line) * kWidth + x + p] = out.res[p];
           near[static_cast<size_t>(line) * kWidth + x + p] = flags[p];
         }
