@@ -504,6 +504,7 @@ module egb_engine
   logic match_top_matched_s9;
   logic [1:0] match_top_slot_s9;
   logic [RES_MU_W-1:0] match_top_mu_rank0_s9;
+  logic match_top_near_rank0_s9;
   logic [RES_MU_W-1:0] match_top_mu_match_s9;
   logic [CONF_W-1:0] match_top_confidence_s9;
   logic [PIX_W-1:0] match_top_trk_mu0_s9;
@@ -543,6 +544,7 @@ module egb_engine
       .match_top_matched_s9    (match_top_matched_s9),
       .match_top_slot_s9       (match_top_slot_s9),
       .match_top_mu_rank0_s9   (match_top_mu_rank0_s9),
+      .match_top_near_rank0_s9 (match_top_near_rank0_s9),
       .match_top_mu_match_s9   (match_top_mu_match_s9),
       .match_top_confidence_s9 (match_top_confidence_s9),
       .match_top_trk_mu0_s9    (match_top_trk_mu0_s9),
@@ -641,6 +643,7 @@ module egb_engine
         result_s9.match_rank = 2'd0;
         result_s9.mu_match = RES_MU_W'(beat_s9.pix.luma) << RES_MU_FRAC;
         result_s9.mu_rank0 = RES_MU_W'(beat_s9.pix.luma) << RES_MU_FRAC;
+        result_s9.near_rank0 = !beat_s9.pix.pad;
         result_s9.cmu_cb = RES_MU_W'(pair_head_q[MATCH_STAGE].sample_cb) << RES_MU_FRAC;
         result_s9.cmu_cr = RES_MU_W'(pair_head_q[MATCH_STAGE].sample_cr) << RES_MU_FRAC;
         result_s9.confidence = beat_s9.pix.pad ? '0 : CONF_FULL;
@@ -652,6 +655,7 @@ module egb_engine
         result_s9.match_rank = match_top_slot_s9;
         result_s9.mu_match = match_top_mu_match_s9;
         result_s9.mu_rank0 = match_top_mu_rank0_s9;
+        result_s9.near_rank0 = !beat_s9.pix.pad && match_top_near_rank0_s9;
         result_s9.cmu_cb = chroma_top_cb_result_s9;
         result_s9.cmu_cr = chroma_top_cr_result_s9;
         result_s9.confidence = match_top_confidence_s9;

@@ -23,6 +23,7 @@ module egb_engine_match
     output logic                               match_top_matched_s9,
     output logic              [           1:0] match_top_slot_s9,
     output logic              [  RES_MU_W-1:0] match_top_mu_rank0_s9,
+    output logic                               match_top_near_rank0_s9,
     output logic              [  RES_MU_W-1:0] match_top_mu_match_s9,
     output logic              [    CONF_W-1:0] match_top_confidence_s9,
     output logic              [     PIX_W-1:0] match_top_trk_mu0_s9,
@@ -242,7 +243,7 @@ module egb_engine_match
     end
   end
 
-  // stage 5: squared distances, saturated result means
+  // stage 5: squared distances, saturated result means, rank-0 distance limit
   logic learn_s5;
   logic parity_s5;
   logic [MU_W-1:0] sample_s5;
@@ -257,6 +258,7 @@ module egb_engine_match
   logic [SLOTS-1:0][DIST2_W-1:0] dist2_s5;
   logic [SLOTS-1:0][RES_MU_W-1:0] mu_result_s5;
   logic [PIX_W-1:0] trk_mu0_s5;
+  logic [NEAR_W-1:0] near_limit_s5;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[3]) begin
@@ -279,10 +281,11 @@ module egb_engine_match
             : mu_round_s4[slot][RES_MU_W-1:0];
       end
       trk_mu0_s5 <= (trk_round_s4 > TRK_MU_MAX) ? PIX_MAX : trk_round_s4[PIX_W-1:0];
+      near_limit_s5 <= (NEAR_W'(var_s4[0]) << 4) + (NEAR_W'(var_s4[0]) << 3) + NEAR_W'(var_s4[0]);
     end
   end
 
-  // stage 6: match tests
+  // stage 6: match tests, rank-0 distance test
   logic learn_s6;
   logic parity_s6;
   logic [MU_W-1:0] sample_s6;
@@ -297,6 +300,7 @@ module egb_engine_match
   logic [SLOTS-1:0] hit_s6;
   logic [SLOTS-1:0][RES_MU_W-1:0] mu_result_s6;
   logic [PIX_W-1:0] trk_mu0_s6;
+  logic near_s6;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[4]) begin
@@ -317,6 +321,7 @@ module egb_engine_match
       end
       mu_result_s6 <= mu_result_s5;
       trk_mu0_s6   <= trk_mu0_s5;
+      near_s6      <= (dist2_s5[0] <= (DIST2_W'(near_limit_s5) << NEAR_SHIFT));
     end
   end
 
@@ -396,6 +401,7 @@ module egb_engine_match
   logic [RES_MU_W-1:0] mu_rank0_s7;
   logic [RES_MU_W-1:0] mu_match_s7;
   logic [PIX_W-1:0] trk_mu0_s7;
+  logic near_s7;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[5]) begin
@@ -419,6 +425,7 @@ module egb_engine_match
       mu_rank0_s7 <= mu_result_s6[0];
       mu_match_s7 <= mu_result_m_s6;
       trk_mu0_s7 <= trk_mu0_s6;
+      near_s7 <= near_s6;
     end
   end
 
@@ -451,6 +458,7 @@ module egb_engine_match
   logic [RES_MU_W-1:0] mu_rank0_s8;
   logic [RES_MU_W-1:0] mu_match_s8;
   logic [PIX_W-1:0] trk_mu0_s8;
+  logic near_s8;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[6]) begin
@@ -480,6 +488,7 @@ module egb_engine_match
       mu_rank0_s8 <= mu_rank0_s7;
       mu_match_s8 <= matched_s7 ? mu_match_s7 : mu_rank0_s7;
       trk_mu0_s8  <= trk_mu0_s7;
+      near_s8     <= near_s7;
     end
   end
 
@@ -530,6 +539,7 @@ module egb_engine_match
       match_top_confidence_s9 <= confidence_s8;
       match_top_trk_mu0_s9 <= trk_mu0_s8;
       match_top_w0_stable_s9 <= w0_stable_s8;
+      match_top_near_rank0_s9 <= near_s8;
     end
   end
 

@@ -26,6 +26,10 @@ package egb_engine_pkg;
   localparam int unsigned VAR_ERR_SHIFT = 2 * MU_FRAC - VAR_FRAC;
   localparam int unsigned VAR_ERR_W = VAR_W + 5;
 
+  // rank-0 distance, d^2 against 25 var
+  localparam int unsigned NEAR_W = VAR_W + 5;
+  localparam int unsigned NEAR_SHIFT = 2 * MU_FRAC - VAR_FRAC;
+
   // rates
   localparam int unsigned RECIP_INDEX_W = 8;
   localparam int unsigned RECIP_W = 16;

@@ -191,6 +191,7 @@ package egb_pkg;
     logic [1:0]         match_rank;
     logic [11:0]        mu_match;
     logic [11:0]        mu_rank0;
+    logic               near_rank0;
     logic [11:0]        cmu_cb;
     logic [11:0]        cmu_cr;
     logic [7:0]         confidence;

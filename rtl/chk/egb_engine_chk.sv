@@ -168,6 +168,17 @@ module egb_engine_chk
   ))
   else $error("unknown tracker sample");
 
+  // rank-0 distance flag
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_out_valid && (eng_out_result.pad || eng_out_result.cut) |-> !eng_out_result.near_rank0)
+  else $error("rank-0 distance flag set on padding or a cut marker");
+
+  // k2 stays below 16, so a slot 0 match lies well inside five deviations
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_out_valid && !eng_out_result.pad && !eng_out_result.cut && eng_out_result.matched
+      && (eng_out_result.match_rank == 2'd0) |-> eng_out_result.near_rank0)
+  else $error("slot 0 match without the rank-0 distance flag");
+
   // credits
   assert property (@(posedge clk) disable iff (!rst_n)
       !wb_credit_next[WB_CREDIT_W] && (wb_credit_q <= WB_CREDIT_W'(WB_CREDITS)))
