@@ -41,9 +41,9 @@ Units
        buffer, in-order delivery, read error marking, fence gate
    * - ``egb_engine``
      - mixture match and update engine
-     - gain rescale, match, background decision, weight, mean and variance
-       update, replacement, renormalization, sort, chroma, initialization,
-       packing; fixed latency, one pixel per clock
+     - gain rescale, match, rank-0 distance, background decision, weight,
+       mean and variance update, replacement, renormalization, sort, chroma,
+       initialization, packing; fixed latency, one pixel per clock
    * - ``egb_tracker``
      - illumination tracker
      - log-ratio histogram of stable pixels, majority test, divider in

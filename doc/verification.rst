@@ -276,7 +276,8 @@ reached: initialization by the line map, by a read error, by count 0 and with
 padding in the pair; half pair; gain above and below one; carry gain; mono
 and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
 stable samples; a match at each rank; no match with and without replacement;
-foreground by chroma; weights reaching one; a cut after an odd pixel and at a
+a pixel within five deviations of slot 0 that matched nothing, and a matched
+pixel outside them; foreground by chroma; weights reaching one; a cut after an odd pixel and at a
 line end; a written record that is out of order when slot 0 is read at full
 precision, and one of those where the clamp of slot 0's coarse variance
 decided the order.

@@ -423,18 +423,11 @@ record. The frame width must be even.
 Rank-0 distance
 ^^^^^^^^^^^^^^^
 
-The unit needs to know whether a pixel lies within five rank-0 standard
-deviations of the rank-0 mean. This is the flag ``near_rank0``, to be added
-to ``egb_result_t`` by the engine, with the formats of `Pixel processing`,
-section Match:
-
-  ``near_rank0`` = 1 when e_0 <= (25 * V_0) << 11
-
-that is (X - M_0)\ :sup:`2` <= 25 * V_0, with the rescaled slot 0 mean and
-variance before the update. A pixel of an initialized pair has
-``near_rank0`` 1, and a padding pixel 0. Until the field exists, the unit
-takes the flag on its own input ``res_denoise_near``, which is valid with
-``res_denoise_valid`` and read only on pixel beats.
+The result's ``near_rank0``, defined in `Pixel processing`, section
+Results, tells the unit that a pixel lies within five standard deviations of
+the rank-0 mean, and the unit takes it on its own input ``res_denoise_near``
+(valid with ``res_denoise_valid``, read only on pixel beats) until that input
+is replaced by the field.
 
 Background candidate
 ^^^^^^^^^^^^^^^^^^^^
@@ -735,7 +728,7 @@ rules of the morphology.
    * - ``res_denoise_near``
      - in
      - 1
-     - ``near_rank0`` of the beat, until it is a field of the result
+     - ``near_rank0`` of the beat, until the field of the result is used
    * - ``mask_denoise_valid``
      - in
      - 1

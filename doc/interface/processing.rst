@@ -394,6 +394,11 @@ the rescaled record before the update, and are narrowed to Q10.2 by rne.
      - m, or 0 when not matched
    * - ``mu_rank0``
      - rne(M_0, 6), saturated to 4095
+   * - ``near_rank0``
+     - 1 when the pixel is not padding and e_0 <= (25 * V_0) << 11, that is
+       (X - M_0)\ :sup:`2` <= 25 * V_0 in the formats of Match, so the pixel
+       lies within five standard deviations of slot 0 whether or not slot 0
+       is live
    * - ``mu_match``
      - rne(M_m, 6), saturated to 4095, or ``mu_rank0`` when not matched
    * - ``cmu_cb``, ``cmu_cr``
@@ -402,9 +407,9 @@ the rescaled record before the update, and are narrowed to Q10.2 by rne.
      - min(rne(W_m, 8), 255), or 0 when not matched
 
 For a pixel of an initialized pair the values come from the initialized
-record: ``fg`` is 0, ``matched`` is 1 (0 for padding), ``match_rank`` is 0,
-``mu_match`` and ``mu_rank0`` are x << 2, ``cmu_cb`` and ``cmu_cr`` are
-Sb << 2 and Sr << 2, and ``confidence`` is 255 (0 for padding).
+record: ``fg`` is 0, ``matched`` and ``near_rank0`` are 1 (0 for padding),
+``match_rank`` is 0, ``mu_match`` and ``mu_rank0`` are x << 2, ``cmu_cb`` and
+``cmu_cr`` are Sb << 2 and Sr << 2, and ``confidence`` is 255 (0 for padding).
 
 Tracker sample
 ~~~~~~~~~~~~~~
