@@ -243,7 +243,7 @@ module egb_engine_match
     end
   end
 
-  // stage 5: squared distances, saturated result means, rank-0 distance limit
+  // stage 5: squared distances, saturated result means
   logic learn_s5;
   logic parity_s5;
   logic [MU_W-1:0] sample_s5;
@@ -258,7 +258,6 @@ module egb_engine_match
   logic [SLOTS-1:0][DIST2_W-1:0] dist2_s5;
   logic [SLOTS-1:0][RES_MU_W-1:0] mu_result_s5;
   logic [PIX_W-1:0] trk_mu0_s5;
-  logic [NEAR_W-1:0] near_limit_s5;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[3]) begin
@@ -281,11 +280,10 @@ module egb_engine_match
             : mu_round_s4[slot][RES_MU_W-1:0];
       end
       trk_mu0_s5 <= (trk_round_s4 > TRK_MU_MAX) ? PIX_MAX : trk_round_s4[PIX_W-1:0];
-      near_limit_s5 <= (NEAR_W'(var_s4[0]) << 4) + (NEAR_W'(var_s4[0]) << 3) + NEAR_W'(var_s4[0]);
     end
   end
 
-  // stage 6: match tests, rank-0 distance test
+  // stage 6: match tests, rank-0 distance limit
   logic learn_s6;
   logic parity_s6;
   logic [MU_W-1:0] sample_s6;
@@ -300,7 +298,7 @@ module egb_engine_match
   logic [SLOTS-1:0] hit_s6;
   logic [SLOTS-1:0][RES_MU_W-1:0] mu_result_s6;
   logic [PIX_W-1:0] trk_mu0_s6;
-  logic near_s6;
+  logic [NEAR_W-1:0] near_limit_s6;
 
   always_ff @(posedge clk) begin
     if (valid_pipe_q[4]) begin
@@ -320,12 +318,12 @@ module egb_engine_match
             && (dist2_s5[slot] <= (DIST2_W'(thresh_s5[slot]) << THR_SHIFT));
       end
       mu_result_s6 <= mu_result_s5;
-      trk_mu0_s6   <= trk_mu0_s5;
-      near_s6      <= (dist2_s5[0] <= (DIST2_W'(near_limit_s5) << NEAR_SHIFT));
+      trk_mu0_s6 <= trk_mu0_s5;
+      near_limit_s6 <= (NEAR_W'(var_s5[0]) << 4) + (NEAR_W'(var_s5[0]) << 3) + NEAR_W'(var_s5[0]);
     end
   end
 
-  // stage 7: first match in stored order, rounded confidence
+  // stage 7: first match in stored order, rounded confidence, rank-0 distance test
   logic [1:0] slot_s6;
 
   always_comb begin
@@ -425,7 +423,7 @@ module egb_engine_match
       mu_rank0_s7 <= mu_result_s6[0];
       mu_match_s7 <= mu_result_m_s6;
       trk_mu0_s7 <= trk_mu0_s6;
-      near_s7 <= near_s6;
+      near_s7 <= (dist2_s6[0] <= (DIST2_W'(near_limit_s6) << NEAR_SHIFT));
     end
   end
 
