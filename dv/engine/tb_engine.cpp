@@ -851,6 +851,7 @@ egb::Result Bench::get_result(const Packed& v) {
   r.match_rank = v.get(l, "match_rank");
   r.mu_match = v.get(l, "mu_match");
   r.mu_rank0 = v.get(l, "mu_rank0");
+  r.near_rank0 = v.get(l, "near_rank0");
   r.cmu_cb = v.get(l, "cmu_cb");
   r.cmu_cr = v.get(l, "cmu_cr");
   r.confidence = v.get(l, "confidence");
