@@ -18,7 +18,7 @@ using egb::DenoiseConfig;
 using egb::DenoiseFrame;
 using egb::Result;
 
-constexpr int kCharsPerPixel = 25;
+constexpr int kCharsPerPixel = 28;
 
 struct Frame {
   DenoiseConfig cfg;
@@ -47,6 +47,8 @@ struct Coverage {
   long on_threshold = 0;
   long over_threshold = 0;
   long near_only = 0;
+  long near_other = 0;
+  long far_matched = 0;
   long half_trust = 0;
   long claims_broken = 0;
   long feather[13] = {};
@@ -134,6 +136,18 @@ uint32_t confidence_draw() {
   }
 }
 
+uint32_t mean_draw(uint32_t luma) {
+  static std::normal_distribution<double> noise(0.0, 1.0);
+  switch (draw(0, 9)) {
+    case 0:
+      return draw(0, 4095);
+    case 1:
+      return chance(50) ? 0 : 4095;
+    default:
+      return clip(4 * static_cast<long>(luma) + lround(20 * noise(rng)), 4095);
+  }
+}
+
 // block levels with noise around the filter threshold, or with steps of exactly TH and TH + 1
 void fill_scene(Frame& frame, bool edges) {
   const uint32_t width = frame.cfg.width;
@@ -178,21 +192,14 @@ void fill_scene(Frame& frame, bool edges) {
         r.matched = chance(75);
         r.confidence = r.matched ? confidence_draw() : 0;
         frame.near[at] = r.matched ? chance(80) : chance(50);
-        switch (draw(0, 9)) {
-          case 0:
-            r.mu_match = draw(0, 4095);
-            break;
-          case 1:
-            r.mu_match = chance(50) ? 0 : 4095;
-            break;
-          default:
-            r.mu_match = clip(4 * static_cast<long>(r.luma) + lround(20 * noise(rng)), 4095);
-            break;
-        }
+        r.mu_match = mean_draw(r.luma);
+        // the rank-0 mean is often the matched one, as for a match in slot 0
+        r.mu_rank0 = r.matched && chance(40) ? r.mu_match : mean_draw(r.luma);
         if (init) {
           r.matched = true;
           r.confidence = 255;
           r.mu_match = r.luma << 2;
+          r.mu_rank0 = r.luma << 2;
           frame.near[at] = 1;
         }
       }
@@ -321,16 +328,20 @@ void count(const Frame& frame, const DenoiseFrame& out, Coverage& cover) {
     bool claim = true;
     if (frame.cfg.strength == 0) claim = beat.luma == r.luma && beat.chroma == r.chroma;
     if (!frame.cfg.color) claim = claim && beat.chroma == r.chroma;
+    const uint32_t target = frame.near[n] ? r.mu_rank0 : r.mu_match;
     if (frame.cfg.strength == 15 && terms.bg && terms.feather_count == 12 && terms.trust == 256) {
-      claim = claim && beat.luma == std::min<uint32_t>(round_quarter(r.mu_match), 1023);
+      claim = claim && beat.luma == std::min<uint32_t>(round_quarter(target), 1023);
     }
     cover.claims_broken += !claim;
     cover.blended += terms.bg;
     cover.chroma_blended += terms.chroma_bg && frame.cfg.color;
     cover.filtered_only += !terms.bg && terms.luma_f != r.luma;
-    cover.clamped += terms.bg && terms.luma_b == 1023 && r.mu_match > 4092;
-    cover.near_only += terms.bg && !r.matched;
-    cover.half_trust += terms.bg && r.matched && r.confidence == 128;
+    cover.clamped += terms.bg && terms.luma_b == 1023 && target > 4092;
+    cover.near_only += terms.bg && frame.near[n] && !r.matched;
+    cover.near_other += terms.bg && frame.near[n] && r.matched && r.mu_rank0 != r.mu_match &&
+                        r.confidence < 128;
+    cover.far_matched += terms.bg && !frame.near[n] && r.matched;
+    cover.half_trust += terms.bg && !frame.near[n] && r.matched && r.confidence == 128;
     cover.feather[terms.feather_count]++;
     const int32_t x = static_cast<int32_t>(n % frame.cfg.width);
     const int32_t y = static_cast<int32_t>(n / frame.cfg.width);
@@ -380,9 +391,10 @@ bool write_frames(const char* path, const std::vector<Frame>& frames, Coverage& 
           luma = video.beats[n].luma;
           chroma = video.beats[n].chroma;
         }
-        std::snprintf(text, sizeof text, "%x%02x%03x%03x%03x%03x%03x%x%03x%03x",
+        std::snprintf(text, sizeof text, "%x%02x%03x%03x%03x%03x%03x%03x%x%03x%03x",
                       r.pad | (r.matched << 1) | (frame.near[n] << 2), r.confidence, r.luma,
-                      r.chroma, r.mu_match, r.cmu_cb, r.cmu_cr, frame.classes[n], luma, chroma);
+                      r.chroma, r.mu_match, r.mu_rank0, r.cmu_cb, r.cmu_cr, frame.classes[n],
+                      luma, chroma);
         row += text;
       }
       std::fprintf(out, "%s\n", row.c_str());
@@ -435,10 +447,11 @@ bool read_frames(const char* path, std::vector<Frame>& frames) {
         r.luma = hex(line, from + 3, 3);
         r.chroma = hex(line, from + 6, 3);
         r.mu_match = hex(line, from + 9, 3);
-        r.cmu_cb = hex(line, from + 12, 3);
-        r.cmu_cr = hex(line, from + 15, 3);
-        frame.classes[n] = static_cast<uint8_t>(hex(line, from + 18, 1));
-        frame.given[n] = (hex(line, from + 19, 3) << 10) | hex(line, from + 22, 3);
+        r.mu_rank0 = hex(line, from + 12, 3);
+        r.cmu_cb = hex(line, from + 15, 3);
+        r.cmu_cr = hex(line, from + 18, 3);
+        frame.classes[n] = static_cast<uint8_t>(hex(line, from + 21, 1));
+        frame.given[n] = (hex(line, from + 22, 3) << 10) | hex(line, from + 25, 3);
       }
     }
     frames.push_back(std::move(frame));
@@ -450,12 +463,13 @@ void print_coverage(const char* name, const Coverage& c) {
   std::printf(
       "%s: %ld frames (%ld cut, %ld completed, %ld mono, %ld strength 0, %ld strength 15), %ld "
       "pixels sent, %ld padding\n"
-      "  background blend %ld (chroma %ld, near rank 0 alone %ld, confidence 128 %ld, clamped "
-      "%ld), spatial only %ld\n"
+      "  background blend %ld (chroma %ld, near rank 0 unmatched %ld, near rank 0 matched "
+      "elsewhere %ld, matched far %ld, confidence 128 far %ld, clamped %ld), spatial only %ld\n"
       "  window neighbours exactly TH away %ld, TH + 1 away %ld, stated outputs missed %ld\n"
       "  feather counts:",
       name, c.frames, c.cut_frames, c.completions, c.mono, c.strength_zero, c.strength_full,
-      c.pixels, c.pad, c.blended, c.chroma_blended, c.near_only, c.half_trust, c.clamped,
+      c.pixels, c.pad, c.blended, c.chroma_blended, c.near_only, c.near_other, c.far_matched,
+      c.half_trust, c.clamped,
       c.filtered_only, c.on_threshold, c.over_threshold, c.claims_broken);
   for (long q : c.feather) std::printf(" %ld", q);
   std::printf("\n");
@@ -463,7 +477,8 @@ void print_coverage(const char* name, const Coverage& c) {
 
 bool covered(const Coverage& c, bool cuts) {
   bool all = c.mono && c.strength_zero && c.strength_full && c.pad && c.blended &&
-             c.chroma_blended && c.near_only && c.half_trust && c.clamped && c.filtered_only &&
+             c.chroma_blended && c.near_only && c.near_other && c.far_matched && c.half_trust &&
+             c.clamped && c.filtered_only &&
              c.on_threshold && c.over_threshold;
   for (long q : c.feather) all = all && q;
   if (cuts) all = all && c.cut_frames && c.completions;

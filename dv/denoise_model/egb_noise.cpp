@@ -88,9 +88,10 @@ struct Power {
 };
 
 // luma pixels of the fixed-point chain by the way they were blended
-constexpr int kPaths = 4;
-const char* const kPathNames[kPaths] = {"matched slot 0", "matched slot 1 or 2",
-                                        "unmatched, near rank 0", "filtered"};
+constexpr int kPaths = 5;
+const char* const kPathNames[kPaths] = {"near rank 0, slot 0", "near rank 0, slot 1 or 2",
+                                        "near rank 0, unmatched", "matched, far",
+                                        "filtered"};
 
 struct NoiseFigures {
   Power luma;
@@ -170,6 +171,7 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
           r.near = ref.res[p].near_rank0;
           r.weight = ref.res[p].weight_match;
           r.mean = ref.res[p].mu_match;
+          r.rank0_mean = ref.res[p].mu_rank0;
           r.cb = ref.res[p].cmu_cb;
           r.cr = ref.res[p].cmu_cr;
         }
@@ -197,7 +199,7 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
       figures.luma.real += (ideal.luma[n] - mean) * (ideal.luma[n] - mean);
       figures.luma.samples += 1.0;
       const Result& r = results[n];
-      const int path = r.matched ? (r.match_rank ? 1 : 0) : near[n] ? 2 : 3;
+      const int path = !near[n] ? (r.matched ? 3 : 4) : !r.matched ? 2 : r.match_rank ? 1 : 0;
       figures.path_pixels[path] += 1.0;
       figures.path_power[path] += (out.beats[n].luma - mean) * (out.beats[n].luma - mean);
       if (!color) continue;

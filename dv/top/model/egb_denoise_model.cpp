@@ -36,8 +36,12 @@ uint32_t round_ratio(uint64_t numerator, uint64_t denominator) {
 }
 
 uint32_t trust_of(const Result& result, bool near) {
-  if (result.matched) return std::min<uint32_t>(2 * result.confidence, 256);
-  return near ? 256 : 0;
+  if (near) return 256;
+  return result.matched ? std::min<uint32_t>(2 * result.confidence, 256) : 0;
+}
+
+uint32_t target_of(const Result& result, bool near) {
+  return near ? result.mu_rank0 : result.mu_match;
 }
 
 uint32_t channel_mean(const Result& result) {
@@ -140,7 +144,7 @@ DenoiseFrame denoise_frame(const DenoiseConfig& cfg, const std::vector<Result>& 
     // background candidate
     terms.trust = trust_of(own, near[n]);
     terms.eligible = !own.pad && (own.matched || near[n]);
-    terms.luma_b = toward(own.luma, weight * terms.trust, own.mu_match);
+    terms.luma_b = toward(own.luma, weight * terms.trust, target_of(own, near[n]));
     const uint32_t pair_trust =
         std::min(trust_of(results[even], near[even]), trust_of(results[even + 1], near[even + 1]));
     terms.chroma_b =
@@ -276,8 +280,8 @@ RealFrame denoise_frame_real(const DenoiseConfig& cfg, const std::vector<RealPix
   if (pixels.size() != total || classes.size() != total) return out;
 
   auto trust = [](const RealPixel& p) {
-    if (p.matched) return std::min(2.0 * p.weight, 1.0);
-    return p.near ? 1.0 : 0.0;
+    if (p.near) return 1.0;
+    return p.matched ? std::min(2.0 * p.weight, 1.0) : 0.0;
   };
   auto background = [&](size_t at) {
     const RealPixel& p = pixels[at];
@@ -293,7 +297,8 @@ RealFrame denoise_frame_real(const DenoiseConfig& cfg, const std::vector<RealPix
 
       // background candidates
       const double luma_weight = strength * trust(own);
-      const double luma_b = own.luma + luma_weight * (own.mean - own.luma);
+      const double target = own.near ? own.rank0_mean : own.mean;
+      const double luma_b = own.luma + luma_weight * (target - own.luma);
       const double chroma_weight =
           strength * std::min(trust(pixels[even]), trust(pixels[even + 1]));
       const double chroma_mean = (x & 1) ? own.cr : own.cb;

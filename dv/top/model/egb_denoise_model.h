@@ -86,6 +86,7 @@ struct RealPixel {
   bool near = false;
   double weight = 0.0;  // weight of the matched component, 0 to 1
   double mean = 0.0;    // mu_match in LSB
+  double rank0_mean = 0.0;
   double cb = 512.0;    // chroma means in LSB
   double cr = 512.0;
 };
