@@ -53,12 +53,15 @@ Models
      - the output video of one frame from its engine results, ``near_rank0``
        flags, clean classes and settings, written from `Denoise blender` by
        an engineer who read neither the RTL nor the designer's reference:
-       trust, background candidate with its clamp, 5x5 sigma filter with its
+       trust and target by ``near_rank0`` and ``matched``, background
+       candidate with its clamp, 5x5 sigma filter with its
        tables, feather count, padding, mono, strength 0 to 15, the pairs
        combined before a class marker and the completion of an open line. It
        stops on a filtered value outside the values that took part. Beside
        it, the same blend without rounding on the double-precision model's
-       results, and ``near_rank0`` from a fetched record and gain. It gives
+       results, and ``near_rank0`` from a fetched record and gain, which
+       ``noise-model`` and ``strap-model`` compare on every pixel with the
+       engine model's result. It gives
        the expected video of ``test-denoise-model`` and agrees with the
        designer's reference on every beat of that reference's sets
    * - denoise reference (``dv/denoise/denoise_ref.py``)
@@ -151,7 +154,9 @@ Testbenches
      - the designer's testbench with expected video from the denoise blender
        model: random results and classes at widths 64, 66, 130 and 3840,
        heights 32 and 33, padding, initialized pairs, confidence 127 and 128,
-       targets 0 and 4095, 51 cut frames (marker before the first pixel,
+       targets 0 and 4095, pixels within five deviations of slot 0 that
+       matched nothing or matched another mean with confidence below 128,
+       matched pixels outside them, 51 cut frames (marker before the first pixel,
        classes one short of and just enough for a pair, the latest cut
        allowed, the class marker on a line end and one pixel to either side
        of it), a set with
@@ -169,7 +174,9 @@ Testbenches
        classes from the 3x3 morphology rule on the engine's ``fg``: the
        fixed-point chain and the double-precision chain at strength 15
        (target within 1.5 dB of 10 log10(alpha / (2 - alpha))) and at the
-       reset strength 8 (no target). Luma in mono and color, chroma in color
+       reset strength 8 (no target). Luma in mono and color, chroma in color.
+       The luma pixels and their share of the output power are also listed
+       by blend path
    * - ``strap-model``
      - engine, shadow, morphology and blender models
      - a strap four pixels wide at luma 800 and a patch at 0.7 of the

@@ -25,6 +25,8 @@ $(NOISE_MODEL): $(NOISE_MODEL_SOURCES) $(NOISE_MODEL_HEADERS)
 noise-model: $(NOISE_MODEL)
 	$(NOISE_MODEL) --check --noise
 
+TEST_TARGETS += noise-model
+
 # a thin strap and a shadow patch over a converged background through the engine, shadow,
 # morphology and blender models
 .PHONY: strap-model
