@@ -166,8 +166,10 @@ Testbenches
        designer's sets with their expected video replaced by the model's.
        The generator also fails when a pixel misses an output that the
        specification states outright (strength 0, mono chroma, a trusted
-       background pixel at strength 15 with q = 12). Four faults planted in
-       a copy of the model were each caught
+       background pixel at strength 15 with q = 12). Six faults planted in
+       a copy of the model were each caught, among them the target left at
+       ``mu_match`` and the trust by confidence kept for a matched pixel near
+       the rank-0 mean
    * - ``noise-model``
      - engine and blender models
      - output noise power on background relative to the input's, static
