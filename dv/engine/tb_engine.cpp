@@ -252,6 +252,8 @@ class Bench {
     kLumaMax,
     kSortCoarse,
     kSortClamp,
+    kNearUnmatched,
+    kFarMatched,
     kBins
   };
   uint64_t cover_[kBins] = {};
@@ -769,7 +771,7 @@ const char* Bench::bin_name(int bin) {
       "padding",   "fast_rate",  "gain_above", "gain_below", "carry_gain",
       "color",     "mono",       "chroma_fg",  "stable",     "half_pair",
       "cut_odd",   "cut_eol",    "weights_past_one", "luma0",  "luma1023",
-      "sort_coarse", "sort_clamp"};
+      "sort_coarse", "sort_clamp", "near_unmatched", "far_matched"};
   return names[bin];
 }
 
@@ -820,6 +822,8 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
       ++cover_[kWeightsPastOne];
     }
     if (init) continue;
+    if (r.near_rank0 && !r.matched) ++cover_[kNearUnmatched];
+    if (!r.near_rank0 && r.matched) ++cover_[kFarMatched];
     if (r.matched) {
       ++cover_[kMatchRank0 + r.match_rank];
     } else if (pix.pad || pix.freeze) {
