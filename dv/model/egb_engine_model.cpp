@@ -121,6 +121,12 @@ Classified classify(const Config& cfg, const Working& w, uint32_t luma) {
   return c;
 }
 
+// slot 0 need not be live
+bool near_rank0(const Working& w, uint32_t luma) {
+  int64_t distance = (static_cast<int64_t>(luma) << 8) - w.mean[0];
+  return distance * distance <= (25 * w.var[0]) << 11;
+}
+
 // weight, mean and variance update, replacement, clamp, renormalization,
 // sort and packing of one pixel
 PixModel update_pixel(const FrameConstants& k,
@@ -318,6 +324,7 @@ PairOut process_pair(const Config& cfg, const PixelIn pix[2],
       r.match_rank = 0;
       r.mu_match = pix[p].luma << 2;
       r.mu_rank0 = pix[p].luma << 2;
+      r.near_rank0 = !pix[p].pad;
       r.cmu_cb = sample_cb << 2;
       r.cmu_cr = sample_cr << 2;
       r.confidence = pix[p].pad ? 0 : 255;
@@ -357,6 +364,7 @@ PairOut process_pair(const Config& cfg, const PixelIn pix[2],
     r.matched = c.matched;
     r.match_rank = c.matched ? static_cast<uint32_t>(c.slot) : 0;
     r.mu_rank0 = narrow12(w.mean[0], 6);
+    r.near_rank0 = !pix[p].pad && near_rank0(w, pix[p].luma);
     r.mu_match = c.matched ? narrow12(w.mean[c.slot], 6) : r.mu_rank0;
     r.cmu_cb = narrow12(cb, 2);
     r.cmu_cr = narrow12(cr, 2);

@@ -122,6 +122,7 @@ struct Result {
   uint32_t match_rank = 0;
   uint32_t mu_match = 0;
   uint32_t mu_rank0 = 0;
+  bool near_rank0 = false;
   uint32_t cmu_cb = 0;
   uint32_t cmu_cr = 0;
   uint32_t confidence = 0;

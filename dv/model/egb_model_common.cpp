@@ -119,7 +119,8 @@ bool operator==(const Result& a, const Result& b) {
          a.zone_hit == b.zone_hit && a.x == b.x && a.line == b.line &&
          a.fg == b.fg && a.matched == b.matched &&
          a.match_rank == b.match_rank && a.mu_match == b.mu_match &&
-         a.mu_rank0 == b.mu_rank0 && a.cmu_cb == b.cmu_cb &&
+         a.mu_rank0 == b.mu_rank0 && a.near_rank0 == b.near_rank0 &&
+         a.cmu_cb == b.cmu_cb &&
          a.cmu_cr == b.cmu_cr && a.confidence == b.confidence &&
          a.luma == b.luma && a.chroma == b.chroma;
 }
