@@ -23,6 +23,14 @@ constexpr int kMeasureFrames = 50;
 constexpr uint32_t kAlpha = 0x0800;
 constexpr double kMargin = 1.5;
 
+// the blender model's own flag from the fetched record against the engine model's result
+void check_near(bool fetched_flag, const Result& result) {
+  if (fetched_flag == result.near_rank0) return;
+  std::fprintf(stderr, "near_rank0 of line %u x %u: %d from the record, %d in the engine result\n",
+               result.line, result.x, fetched_flag, result.near_rank0);
+  std::exit(1);
+}
+
 // the square opening and closing of the morphology with the area outside the frame as background
 std::vector<uint8_t> square_pass(const std::vector<uint8_t>& in, uint32_t width, uint32_t height,
                                  int radius, bool dilate) {
@@ -80,9 +88,10 @@ struct Power {
 };
 
 // luma pixels of the fixed-point chain by the way they were blended
-constexpr int kPaths = 4;
-const char* const kPathNames[kPaths] = {"matched slot 0", "matched slot 1 or 2",
-                                        "unmatched, near rank 0", "filtered"};
+constexpr int kPaths = 5;
+const char* const kPathNames[kPaths] = {"near rank 0, slot 0", "near rank 0, slot 1 or 2",
+                                        "near rank 0, unmatched", "matched, far",
+                                        "filtered"};
 
 struct NoiseFigures {
   Power luma;
@@ -150,6 +159,7 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
         fixed[pair] = out.rec;
         for (int p = 0; p < 2; p++) {
           const size_t at = static_cast<size_t>(line) * width + x + p;
+          check_near(flags[p], out.res[p]);
           results[at] = out.res[p];
           near[at] = flags[p];
           fg_fixed[at] = out.res[p].fg;
@@ -161,6 +171,7 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
           r.near = ref.res[p].near_rank0;
           r.weight = ref.res[p].weight_match;
           r.mean = ref.res[p].mu_match;
+          r.rank0_mean = ref.res[p].mu_rank0;
           r.cb = ref.res[p].cmu_cb;
           r.cr = ref.res[p].cmu_cr;
         }
@@ -188,7 +199,7 @@ NoiseFigures run_static(bool color, uint32_t strength, uint64_t seed) {
       figures.luma.real += (ideal.luma[n] - mean) * (ideal.luma[n] - mean);
       figures.luma.samples += 1.0;
       const Result& r = results[n];
-      const int path = r.matched ? (r.match_rank ? 1 : 0) : near[n] ? 2 : 3;
+      const int path = !near[n] ? (r.matched ? 3 : 4) : !r.matched ? 2 : r.match_rank ? 1 : 0;
       figures.path_pixels[path] += 1.0;
       figures.path_power[path] += (out.beats[n].luma - mean) * (out.beats[n].luma - mean);
       if (!color) continue;
@@ -291,6 +302,7 @@ StrapFigures run_strap(uint64_t seed, int settle_frames, int object_frames) {
         const egb::PairOut out = egb::process_pair(cfg, pix, records[pair], false, egb::kGainOne);
         records[pair] = out.rec;
         for (int p = 0; p < 2; p++) {
+          check_near(flags[p], out.res[p]);
           results[static_cast<size_t>(line) * kWidth + x + p] = out.res[p];
           near[static_cast<size_t>(line) * kWidth + x + p] = flags[p];
         }
