@@ -129,9 +129,9 @@ inline const Layout& result_layout() {
       {"eof", 1},        {"pad", 1},        {"parity", 1},
       {"zone_hit", 16},  {"x", 12},         {"line", 12},
       {"fg", 1},         {"matched", 1},    {"match_rank", 2},
-      {"mu_match", 12},  {"mu_rank0", 12},  {"cmu_cb", 12},
-      {"cmu_cr", 12},    {"confidence", 8}, {"luma", 10},
-      {"chroma", 10}};
+      {"mu_match", 12},  {"mu_rank0", 12},  {"near_rank0", 1},
+      {"cmu_cb", 12},    {"cmu_cr", 12},    {"confidence", 8},
+      {"luma", 10},      {"chroma", 10}};
   return layout;
 }
 

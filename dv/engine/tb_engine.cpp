@@ -155,11 +155,12 @@ std::string describe_result(const egb::Result& r) {
   char text[320];
   std::snprintf(text, sizeof text,
                 "cut %d sof %d eol %d eof %d pad %d par %d zone %04x x %u line "
-                "%u fg %d matched %d rank %u mu_match %u mu_rank0 %u cb %u cr "
-                "%u conf %u luma %u chroma %u",
+                "%u fg %d matched %d rank %u mu_match %u mu_rank0 %u near %d cb "
+                "%u cr %u conf %u luma %u chroma %u",
                 r.cut, r.sof, r.eol, r.eof, r.pad, r.parity, r.zone_hit, r.x,
                 r.line, r.fg, r.matched, r.match_rank, r.mu_match, r.mu_rank0,
-                r.cmu_cb, r.cmu_cr, r.confidence, r.luma, r.chroma);
+                r.near_rank0, r.cmu_cb, r.cmu_cr, r.confidence, r.luma,
+                r.chroma);
   return text;
 }
 
@@ -252,6 +253,8 @@ class Bench {
     kLumaMax,
     kSortCoarse,
     kSortClamp,
+    kNearUnmatched,
+    kFarMatched,
     kBins
   };
   uint64_t cover_[kBins] = {};
@@ -769,7 +772,7 @@ const char* Bench::bin_name(int bin) {
       "padding",   "fast_rate",  "gain_above", "gain_below", "carry_gain",
       "color",     "mono",       "chroma_fg",  "stable",     "half_pair",
       "cut_odd",   "cut_eol",    "weights_past_one", "luma0",  "luma1023",
-      "sort_coarse", "sort_clamp"};
+      "sort_coarse", "sort_clamp", "near_unmatched", "far_matched"};
   return names[bin];
 }
 
@@ -820,6 +823,8 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
       ++cover_[kWeightsPastOne];
     }
     if (init) continue;
+    if (!pix.pad && !r.matched && r.near_rank0) ++cover_[kNearUnmatched];
+    if (!pix.pad && r.matched && !r.near_rank0) ++cover_[kFarMatched];
     if (r.matched) {
       ++cover_[kMatchRank0 + r.match_rank];
     } else if (pix.pad || pix.freeze) {
@@ -851,6 +856,7 @@ egb::Result Bench::get_result(const Packed& v) {
   r.match_rank = v.get(l, "match_rank");
   r.mu_match = v.get(l, "mu_match");
   r.mu_rank0 = v.get(l, "mu_rank0");
+  r.near_rank0 = v.get(l, "near_rank0");
   r.cmu_cb = v.get(l, "cmu_cb");
   r.cmu_cr = v.get(l, "cmu_cr");
   r.confidence = v.get(l, "confidence");
