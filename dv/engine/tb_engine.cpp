@@ -155,11 +155,12 @@ std::string describe_result(const egb::Result& r) {
   char text[320];
   std::snprintf(text, sizeof text,
                 "cut %d sof %d eol %d eof %d pad %d par %d zone %04x x %u line "
-                "%u fg %d matched %d rank %u mu_match %u mu_rank0 %u cb %u cr "
-                "%u conf %u luma %u chroma %u",
+                "%u fg %d matched %d rank %u mu_match %u mu_rank0 %u near %d cb "
+                "%u cr %u conf %u luma %u chroma %u",
                 r.cut, r.sof, r.eol, r.eof, r.pad, r.parity, r.zone_hit, r.x,
                 r.line, r.fg, r.matched, r.match_rank, r.mu_match, r.mu_rank0,
-                r.cmu_cb, r.cmu_cr, r.confidence, r.luma, r.chroma);
+                r.near_rank0, r.cmu_cb, r.cmu_cr, r.confidence, r.luma,
+                r.chroma);
   return text;
 }
 
@@ -822,8 +823,8 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
       ++cover_[kWeightsPastOne];
     }
     if (init) continue;
-    if (r.near_rank0 && !r.matched) ++cover_[kNearUnmatched];
-    if (!r.near_rank0 && r.matched) ++cover_[kFarMatched];
+    if (!pix.pad && !r.matched && r.near_rank0) ++cover_[kNearUnmatched];
+    if (!pix.pad && r.matched && !r.near_rank0) ++cover_[kFarMatched];
     if (r.matched) {
       ++cover_[kMatchRank0 + r.match_rank];
     } else if (pix.pad || pix.freeze) {
