@@ -5,6 +5,7 @@ module tb_stats;
 
   localparam int Frames = 40;
   localparam int WordBytes = 16;
+  localparam int WatchdogCycles = 5_000_000;
 
   typedef struct {
     longint addr;
@@ -425,6 +426,16 @@ module tb_stats;
     if (failures == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d failures", failures);
     $finish;
+  end
+
+  // cycle watchdog
+  // This ends a run whose source waits for ready forever, which the wait for the
+  // closures cannot do because it starts only once every frame is sent. It is the
+  // last process so that the others keep their random seeds.
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: run not finished after %0d cycles, %0d failures", WatchdogCycles,
+           failures);
   end
 
 endmodule
