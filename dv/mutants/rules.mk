@@ -6,3 +6,7 @@ include dv/mutants/video.mk
 # the shadow classifier's rows run its reference sets and its model sets
 .PHONY: mutant-test-shadow
 mutant-test-shadow: test-shadow test-shadow-model
+
+# the denoise blender's rows run its reference sets and its model sets
+.PHONY: mutant-test-denoise
+mutant-test-denoise: test-denoise test-denoise-model
