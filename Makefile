@@ -51,7 +51,7 @@ clean:
 	rm -rf $(BUILD)
 
 # deliberate one-line faults, each applied to a copy of the design
-MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow stats
+MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow stats denoise
 .PHONY: mutants
 mutants: mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
 	mkdir -p $(BUILD)/mutants
