@@ -44,9 +44,9 @@ Units
        buffer, in-order delivery, read error marking, fence gate
    * - ``egb_engine``
      - mixture match and update engine
-     - gain rescale, match, background decision, weight, mean and variance
-       update, replacement, renormalization, sort, chroma, initialization,
-       packing; fixed latency, one pixel per clock
+     - gain rescale, match, rank-0 distance, background decision, weight,
+       mean and variance update, replacement, renormalization, sort, chroma,
+       initialization, packing; fixed latency, one pixel per clock
    * - ``egb_tracker``
      - illumination tracker
      - log-ratio histogram of stable pixels, majority test, divider in
@@ -367,7 +367,7 @@ fakeram7_256x256), and starts a line only when the word holding its
 ``tlast`` has been written.
 
 ``make synth-unit UNIT=egb_denoise`` meets 360 MHz at the slow corner with
-113 ps to spare by the layout estimate, with 44,835 cells, 10,696 registers,
+115 ps to spare by the layout estimate, with 44,818 cells, 10,696 registers,
 34 fakeram7_256x256 and two fakeram7_128x64. Its latest path runs from the
 result input's delay of 700 ps through the input ready to the window's count
 of candidates in flight.
