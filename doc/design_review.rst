@@ -183,3 +183,77 @@ that test is not yet written or does not yet pass.
      - The output stage completes the open line to the frame width with
        padding and tlast before the next frame.
      - ``make test-top``: ``top_cut_tlast``
+   * - N7
+     - Two components of equal weight with variances 10.40 and 10.31 in
+       Q10.5. Whichever goes to slot 0, the other is demoted, rounds to 10
+       and is stored ahead of its place, so a written record is out of order
+       by w/sigma. The checker needed 32 LSB of slack on slots 1 and 2.
+     - medium
+     - The sort compares every component at the variance that slots 1 and 2
+       store, and the order rule is stated at that precision (`Pixel
+       processing`, sort). The checker has no slack.
+     - ``make test-engine`` (records built so that rounding would swap two
+       slots, cover points ``sort_coarse`` and ``sort_clamp``); the engine
+       checker in every top-level case
+   * - N8
+     - Runs of short cut frames while the morphology drains a frame. The
+       first beat of frame n still waits in the chain entry when the engine
+       starts frame n + 2 and rewrites the snapshot slot that frame n's
+       settings come from.
+     - high
+     - The engine's input holds a first-of-frame beat while two frames have
+       entered the engine that the statistics unit has not yet started
+       (`Post-engine chain`). A checker compares the slot's sequence number
+       when each chain unit latches it.
+     - ``make test-top``: ``top_mask_cut_runs``, ``top_cut_stress``
+   * - N9
+     - A bypass run of 255 frames and then a model frame. The fetch compares
+       8-bit frame numbers, the fence of the last model frame before the run
+       aliases with the new one and the read overtakes its write.
+     - high
+     - The first frame after a bypass run is read without the fence, because
+       no write of the model can be outstanding after a bypass run (`Model
+       memory traffic`).
+     - ``make test-top``: ``top_seq_alias_128``, ``top_seq_alias_255``,
+       ``top_seq_alias_511``; ``make test-dma``; ``make formal``
+       (``fetch.short``)
+   * - N10
+     - 64x32 frames with no blanking. Each frame costs about 74 clocks beyond
+       its pixels, so the input FIFO overflows after about 55 frames.
+     - medium
+     - The frame controller runs ahead of the engine at the frame boundary,
+       and the specification states the minimum horizontal and vertical
+       blanking for every frame size (`Video streams and frames`, minimum
+       blanking).
+     - ``make test-top``: the cases at the minimum blanking;
+       ``make test-stress`` at 3840 width
+   * - N11
+     - A top-level run from random start state seed 9. The reset
+       synchronizer starts at 0, so the internal reset is low from time 0
+       and the register file's flops are reset only at the first clock edge.
+       The checker sampled PREADY before that edge.
+     - low
+     - The checker skips the first edge of a run. The design holds PREADY
+       low in reset.
+     - ``make test-top``: ``top_random_init_seed9``; ``make top-seeds``
+       (outside CI)
+   * - N12
+     - Static scene, 6 LSB noise, alpha 1/32. About 2% of background pixels
+       match a spurious component of low weight in slot 1 or 2, keep their
+       noise, and the output noise reaches -8.4 dB against the target of
+       -18.0 dB.
+     - high
+     - A pixel within five rank-0 standard deviations takes the rank-0 mean
+       with full trust, whichever slot it matched (`Post-engine chain`,
+       denoise blender).
+     - ``make noise-model`` on the models (-17.2 dB); the top-level figure
+       waits for the blender to be connected
+   * - N13
+     - A frame cut within its first line with the shadow classifier in the
+       chain. The classifier holds one line, so the morphology receives the
+       frame's cut marker with no pixel before it, and its checker stops.
+     - medium
+     - not yet fixed: the classifier is not connected at the top until the
+       morphology takes a cut marker of a frame it has not opened
+     - ``make test-top``: ``top_mask_cuts``, ``top_reset_mid`` (with the
+       classifier connected)
