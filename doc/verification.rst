@@ -436,8 +436,6 @@ release. They are kept here so that they are written with those units.
   background at alpha 1/32 must lie within 1.5 dB of the EMA floor, checked
   at the top once the blender is connected. Both are measured on the models
   (``strap-model``, ``noise-model``).
-* Shadow classes at the top level against the block model, once the
-  classifier is connected there.
 * The zone bank swap in the cycle of an APB read. The harness reads the bank
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
