@@ -1,8 +1,9 @@
-PNR_UNITS ?= egb_fetch egb_reset_sync egb_engine egb_frame_ctrl egb_tracker egb_writeback \
-  egb_regs egb_out
+PNR_UNITS ?= egb_engine egb_stats egb_morph egb_frame_ctrl egb_tracker egb_fetch \
+  egb_writeback egb_regs egb_out egb_stats_fork egb_reset_sync egb_stats_gate
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
-PNR_CORES ?= 4
+PNR_STREAMS ?= 2
+PNR_CORES ?= 2
 
 # parameters that the top level gives its units
 PNR_PARAMS_egb_engine := WB_CREDITS=124
@@ -16,16 +17,18 @@ PNR_SUMMARY = $(PNR_BUILD)/summary.txt
 
 .PHONY: pnr pnr-unit
 
-# every unit in turn, each from synthesis to the equivalence check
+# every unit, PNR_STREAMS at a time, each from synthesis to the equivalence check
 pnr:
 	mkdir -p $(PNR_BUILD)
 	rm -f $(PNR_SUMMARY)
 	status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j $(PNR_STREAMS) $(addprefix pnr-run-,$(PNR_UNITS)) \
+	  || status=1; \
 	cat $(PNR_SUMMARY); \
 	exit $$status
+
+pnr-run-%:
+	$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
 
 # synthesis, layout and sign-off figures, then equivalence of the routed netlist
 pnr-unit:

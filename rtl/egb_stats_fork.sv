@@ -1,0 +1,144 @@
+module egb_stats_fork
+  import egb_pkg::*;
+#(
+    parameter int unsigned OUT_CREDITS = 64
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        eng_out_valid,
+    // positions are counted again behind the queue, the rest is the output stage's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  egb_result_t eng_out_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        out_fork_credit,
+    output logic        fork_eng_credit,
+    output logic        fork_shadow_valid,
+    input  logic        shadow_fork_ready,
+    output egb_result_t fork_shadow_result
+);
+
+  localparam int unsigned PENDING_W = $clog2(OUT_CREDITS + 1);
+
+  // the result fields that the shadow classifier and its checker read
+  typedef struct packed {
+    logic             cut;
+    logic             sof;
+    logic             eol;
+    logic             eof;
+    logic             parity;
+    logic             pad;
+    logic             fg;
+    logic [11:0]      mu_rank0;
+    logic [11:0]      cmu_cb;
+    logic [11:0]      cmu_cr;
+    logic [PIX_W-1:0] luma;
+    logic [PIX_W-1:0] chroma;
+  } entry_t;
+
+  entry_t entry_push;
+  entry_t entry_head;
+  // only the bound checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic entry_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic entry_pop;
+  logic chain_credit_q;
+  logic [PENDING_W-1:0] out_pending_q;
+  logic [PENDING_W-1:0] chain_pending_q;
+  logic credit;
+  logic [COORD_W-1:0] x_q;
+  logic [COORD_W-1:0] line_q;
+
+  // chain entry queue
+  assign entry_push = '{
+          cut: eng_out_result.cut,
+          sof: eng_out_result.sof,
+          eol: eng_out_result.eol,
+          eof: eng_out_result.eof,
+          parity: eng_out_result.parity,
+          pad: eng_out_result.pad,
+          fg: eng_out_result.fg,
+          mu_rank0: eng_out_result.mu_rank0,
+          cmu_cb: eng_out_result.cmu_cb,
+          cmu_cr: eng_out_result.cmu_cr,
+          luma: eng_out_result.luma,
+          chroma: eng_out_result.chroma
+      };
+
+  egb_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(OUT_CREDITS)
+  ) u_entry (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(eng_out_valid),
+      .push_ready(entry_push_ready),
+      .push_data (entry_push),
+      .pop_valid (fork_shadow_valid),
+      .pop_ready (shadow_fork_ready),
+      .pop_data  (entry_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // positions counted again in raster order, so the queue need not hold them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_q <= '0;
+      line_q <= '0;
+    end else if (entry_pop && !entry_head.cut) begin
+      x_q <= entry_head.eol ? '0 : fork_shadow_result.x + 1'b1;
+      line_q <= fork_shadow_result.line + COORD_W'(entry_head.eol);
+    end
+  end
+
+  // The beat reads as zero while the queue is empty, because the classifier's
+  // ready looks at the cut flag whether or not valid is set.
+  always_comb begin
+    fork_shadow_result = '0;
+    if (fork_shadow_valid) begin
+      fork_shadow_result.cut = entry_head.cut;
+      fork_shadow_result.sof = entry_head.sof;
+      fork_shadow_result.eol = entry_head.eol;
+      fork_shadow_result.eof = entry_head.eof;
+      fork_shadow_result.parity = entry_head.parity;
+      fork_shadow_result.pad = entry_head.pad;
+      fork_shadow_result.fg = entry_head.fg;
+      fork_shadow_result.mu_rank0 = entry_head.mu_rank0;
+      fork_shadow_result.cmu_cb = entry_head.cmu_cb;
+      fork_shadow_result.cmu_cr = entry_head.cmu_cr;
+      fork_shadow_result.luma = entry_head.luma;
+      fork_shadow_result.chroma = entry_head.chroma;
+      if (!entry_head.cut && !entry_head.sof) begin
+        fork_shadow_result.x = x_q;
+        fork_shadow_result.line = line_q;
+      end
+    end
+  end
+
+  assign entry_pop = fork_shadow_valid && shadow_fork_ready;
+
+  // an engine credit once both the output stage and the chain freed the entry
+  assign credit = ((out_pending_q != '0) || out_fork_credit) &&
+      ((chain_pending_q != '0) || chain_credit_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_credit_q  <= 1'b0;
+      out_pending_q   <= '0;
+      chain_pending_q <= '0;
+      fork_eng_credit <= 1'b0;
+    end else begin
+      chain_credit_q <= entry_pop;
+      if (out_fork_credit != credit) begin
+        out_pending_q <= out_fork_credit ? out_pending_q + 1'b1 : out_pending_q - 1'b1;
+      end
+      if (chain_credit_q != credit) begin
+        chain_pending_q <= chain_credit_q ? chain_pending_q + 1'b1 : chain_pending_q - 1'b1;
+      end
+      fork_eng_credit <= credit;
+    end
+  end
+
+endmodule
