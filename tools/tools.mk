@@ -19,7 +19,8 @@ SYNTH_LAYOUT = tools/synth.sh $(1) $(2) $(3) $(4) --stages $(4)/stages $(SYNTH_L
 # the fast-corner Liberty of these two cells lacks an arc of the slow one, which the timer then skips
 SYNTH_LAYOUT_DONT_USE = --dont-use 'XOR2x2_*' --dont-use 'XNOR2x2_*'
 # the OpenROAD flow scripts with the router in place of openroad
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE))
+# its makefile runs one step at a time, so it gets no flags or job slots of the calling make
+PNR_FLOW = MAKEFLAGS= $(MAKE) -j1 -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE))
 # equivalence of a routed netlist to the RTL
 # $(call EQUIV_RUN,top,filelist,netlist,stages,workdir,parameter=value ...)
 EQUIV_RUN = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
