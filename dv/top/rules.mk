@@ -55,7 +55,7 @@ $(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 30
 $(eval $(call TOP_SCENE,chroma_step_64x32,chroma_step,--width 64 --height 32 --frames 220 \
   --noise 1 --chroma-noise 1 --cb 512 --cr 490 --step 20:532 --seed 10))
 
-.PHONY: test-top test-stress accuracy top-scenes top-coverage
+.PHONY: test-top test-stress accuracy top-scenes top-coverage top-seeds
 top-scenes: $(TOP_SCENE_FILES)
 
 test-top: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
@@ -80,5 +80,14 @@ top-coverage: $(TOP_BUILD)/cov/Vegb_top $(TOP_SCENE_FILES)
 	  --logs $(TOP_BUILD)/cov/logs $(TOP_CASES)
 	verilator_coverage --write-info $(TOP_BUILD)/cov/top.info \
 	  $(TOP_BUILD)/cov/logs/*.dat
+
+# every top-level case over many random start seeds, outside CI
+TOP_SEEDS ?= 1-24
+TOP_SEED_JOBS ?= 4
+top-seeds: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	python3 dv/top/seed_sweep.py --harness $(TOP_BUILD)/sim/Vegb_top \
+	  --scenes $(TOP_SCENES) --known dv/top/KNOWN_FAILING \
+	  --logs $(TOP_BUILD)/seeds --seeds $(TOP_SEEDS) --jobs $(TOP_SEED_JOBS) \
+	  $(TOP_CASES)
 
 TEST_TARGETS += test-top
