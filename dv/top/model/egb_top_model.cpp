@@ -406,6 +406,14 @@ bool TopModel::write_record(uint64_t addr, const Bits256& data) {
          << bits_hex(expected);
     error(text.str());
   }
+  auto earlier = in_flight_.find(addr);
+  if (earlier != in_flight_.end()) {
+    std::ostringstream text;
+    text << "frame " << frame->number << " wrote 0x" << std::hex << addr << std::dec
+         << " before the write of frame " << earlier->second.frame->number
+         << " to it was answered";
+    error(text.str());
+  }
   Written written;
   written.frame = frame;
   written.line = line;
@@ -449,6 +457,14 @@ bool TopModel::step_memory() {
   Pending& item = pending_.front();
   switch (item.kind) {
     case Pending::kRead:
+      // memory shows a write only from its response on, so this read was stale
+      if (in_flight_.count(item.addr)) {
+        std::ostringstream text;
+        text << "read of 0x" << std::hex << item.addr << std::dec
+             << " before the write of frame " << in_flight_[item.addr].frame->number
+             << " to it was answered";
+        error(text.str());
+      }
       read_resp_[item.addr] = item.resp;
       break;
     case Pending::kWrite:
