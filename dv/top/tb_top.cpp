@@ -1106,7 +1106,14 @@ bool Bench::drain() {
     }
     return done;
   };
-  if (!wait_for(quiet, max_cycles_, "the block to drain")) return false;
+  if (!wait_for(quiet, max_cycles_, "the block to drain")) {
+    std::printf("  not drained: video %d memory %d apb %d irq %d, model beats %d out %zu seen %zu"
+                " writes %d, FRAME_DONE %" PRIu64 " of %" PRIu64 "\n",
+                !video_->idle(), !mem_->idle(), apb_->busy(), irq_busy_,
+                model_.beats_pending(), model_.out.size(), observed_.size(),
+                model_.writes_pending(), dones_seen_, model_.frames_ended() - ended_at_epoch_);
+    return false;
+  }
   uint64_t beats = sink_->beats;
   for (int index = 0; index < 2000; index++) tick();
   if (sink_->beats != beats) fail("output beats after the last frame");
