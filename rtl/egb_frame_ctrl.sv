@@ -41,7 +41,10 @@ module egb_frame_ctrl
 
   localparam int unsigned FIFO_DEPTH = 4096;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned PIPE_DEPTH = 8;
+  // The queue lets the controller run this many beats ahead of the engine, so a
+  // start of frame is committed, and its first read issued, that much earlier.
+  // 56 beats is the deepest queue that stays below the size that needs a RAM.
+  localparam int unsigned PIPE_DEPTH = 56;
   localparam int unsigned PIPE_COUNT_W = $clog2(PIPE_DEPTH + 1);
   localparam int unsigned FRAMES = 4;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
