@@ -48,6 +48,66 @@ see the stream without that beat. Which beat is dropped depends on the memory
 and output timing, so a test that compares with the transaction model either
 avoids overflow or gives the model the dropped beats.
 
+Minimum blanking
+~~~~~~~~~~~~~~~~
+
+Inside a frame the block takes one pixel per clock. Between two frames the
+engine stops for ``O`` clocks, and the blanking of the input must give those
+clocks back, or the FIFO fills by ``O`` less the blanking in every frame.
+With a horizontal blanking of ``h`` clocks after every line and a vertical
+blanking of ``v`` line periods of ``W + h`` clocks before every start of
+frame, the input never overflows when
+
+::
+
+  h * H + v * (W + h) >= O
+  O = max(E + 67, R - 39)
+
+``E`` is the number of cycles from the engine taking an odd pixel to its
+tracker sample (11, see Processing, issue and latency). ``R`` is the largest
+read latency in clocks, from the handshake of a burst on AR to its first beat
+on R. The first term is the wait of the next frame's first pixel for the
+tracker's end-of-frame sequence, which runs its divide when the majority
+test passes. The second is the first read of the next frame, which the
+frame controller issues 56 pixels before the engine finishes the previous
+frame. A deeper engine pipeline raises ``E``, and with it ``O``, by the
+number of stages it adds before the tracker sample.
+
+The statement holds for every frame size from 64x32 to 3840x2160 under these
+conditions:
+
+* Every frame is a model frame that is not cut and does not invalidate the
+  model. A frame with ``invalidate``, a bypass frame and the first model frame
+  after it wait for the pipeline to drain, and a cut frame adds the
+  completion of its last output line. These frames cost more than ``O`` and
+  are not covered.
+* ``R`` is at most 480 clocks, the largest latency at which the fetch keeps
+  up with a line of 3840 pixels without blanking at ``FETCH_OUTSTANDING`` 8.
+  ``m_axi_model_arready`` may be low only while the latency stays within
+  ``R``, and R beats of a burst come back to back.
+* ``m_axi_model_awready`` and ``m_axi_model_wready`` are high and every B
+  response arrives within 1,000 clocks of its burst's last W beat.
+* ``m_axis_video_tready`` is high.
+
+.. list-table:: Minimum blanking at R of at most 117 clocks (O = 78)
+   :header-rows: 1
+
+   * - Frame
+     - ``h`` with ``v`` = 0
+     - ``v`` with ``h`` = 0
+   * - 64x32
+     - 3
+     - 2
+   * - 3840x32
+     - 3
+     - 1
+   * - 1920x1080
+     - 1
+     - 1
+   * - 3840x2160
+     - 1
+     - 1
+
 Lines and frames
 ~~~~~~~~~~~~~~~~
 
