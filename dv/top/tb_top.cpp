@@ -531,6 +531,10 @@ class Bench {
         }
       }
       note_output(seen, expected);
+      if (seen.user) {
+        backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
+                           static_cast<int64_t>(output_beats_));
+      }
       output_beats_++;
       observed_.pop_front();
       model_.out.pop_front();
@@ -806,6 +810,9 @@ class Bench {
   uint64_t port_write_errors_ = 0;
   uint64_t init_errors_ = 0;
 
+  // input beats inside the block when each output frame starts
+  std::vector<int64_t> backlog_;
+
   // reset
 
   void apply_reset(uint32_t cycles) {
@@ -846,6 +853,7 @@ class Bench {
   bool drain();
   void final_checks();
   void check_registers();
+  void check_backlog();
 
   static void range(std::map<std::string, std::string>& settings, const std::string& key,
                     uint32_t& low, uint32_t& high, uint32_t low_default,
@@ -1249,9 +1257,28 @@ void Bench::final_checks() {
               mem_->counters().aw_bursts, mem_->counters().wr_outstanding_max);
   std::printf("  longest output line %" PRIu64 " clocks, line ends every %.1f clocks on average\n",
               longest, intervals ? static_cast<double>(interval_sum) / intervals : 0.0);
+  check_backlog();
   uint64_t span_limit = static_cast<uint64_t>(test_.number("max_line_span", 0));
   if (span_limit && longest > span_limit) {
     fail("an output line took more than " + std::to_string(span_limit) + " clocks");
+  }
+}
+
+// the block must not fall further behind the input from frame to frame; frame
+// 0 is left out because it follows reset
+void Bench::check_backlog() {
+  if (!test_.has("max_backlog_growth")) return;
+  if (backlog_.size() < 3) {
+    fail("too few frames for the backlog check");
+    return;
+  }
+  int64_t first = backlog_[1];
+  int64_t highest = *std::max_element(backlog_.begin() + 1, backlog_.end());
+  std::printf("  beats inside the block at an output start of frame: frame 1 %" PRId64
+              ", last %" PRId64 ", highest %" PRId64 "\n",
+              first, backlog_.back(), highest);
+  if (highest - first > test_.number("max_backlog_growth")) {
+    fail("the block fell behind the input by " + std::to_string(highest - first) + " beats");
   }
 }
 
