@@ -31,7 +31,9 @@ Models
    * - block transaction model (``dv/top/model``)
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
-       calling the engine and tracker models
+       calling the engine and tracker models. It reports a read of a record,
+       and a second write to it, while an earlier write of the record has no
+       response, because the memory shows a write only from its response on.
    * - tracker reference (``dv/tracker``)
      - a short Python computation of the tracker's formulas, used by the
        tracker's own testbench
@@ -83,7 +85,14 @@ Testbenches
    * - ``test-stress``
      - whole block
      - 3840x32 strips at the 4K30 line timing with memory latency and
-       backpressure, overflow and output rate figures
+       backpressure, overflow and output rate figures, and the minimum
+       blanking over 12 frames of 3840x32, over 8 frames with vertical
+       blanking only at a 480-clock read latency, and over 300 frames of
+       64x32 with vertical blanking only
+   * - ``top-seeds``
+     - whole block
+     - every ``top_*`` case from random start seeds 1 to 24
+       (``TOP_SEEDS``), four runs at a time, outside CI
    * - ``accuracy``
      - whole block
      - mean bias and mask disagreement after 300 frames against the double
@@ -96,6 +105,20 @@ Each case file names its scene, configuration, injected faults and the
 checks that apply. The runner reads ``dv/top/KNOWN_FAILING``, where a case
 that is expected to fail is listed with its reason. Such a case still runs and
 its result is printed.
+
+A case with ``max_backlog_growth`` counts the input beats inside the block
+(taken at the input and not yet sent at the output) whenever an output frame
+starts. The count may rise by at most that many beats over frame 1, so a
+block that falls behind the input by a few clocks per frame fails long before
+the FIFO overflows. At 64x32 a read latency two clocks above the minimum
+blanking's limit fails it within 100 frames.
+
+``make top-seeds`` replaces the seed of every case, the random start state of
+every flop and memory and the memory and output timing draws with it. Its
+last run, over 25 cases and seeds 1 to 24, passed 524 of 600 runs. Seeds 6, 9
+and 16 stop every case on the register file's reset assertion, and
+``top_cut_stress`` from seed 4 ends two frames 3 clocks apart (see the
+README's known issues).
 
 .. list-table::
    :header-rows: 1
@@ -139,6 +162,20 @@ its result is printed.
        first model frame after the run initializes every pair
    * - ``top_hold``, ``top_random_init``, ``top_reset_ports``
      - the hold bit, a second random start state, every port in reset
+   * - ``top_random_init_seed9``
+     - the main path from random start seed 9
+   * - ``top_seq_alias_128``, ``top_seq_alias_255``, ``top_seq_alias_511``
+     - a bypass run of 128, 255 and 511 frames, then a model frame cut in
+       line 0 with its writes answered 600 to 800 clocks late. The next model
+       frame must not read before those writes are answered.
+   * - ``top_cut_invalidate``
+     - a frame with a model reset cut in line 1 under late write responses,
+       so the next frame waits for the fence while line 0 is reported
+   * - ``top_blank_min_64x32``, ``top_blank_min_3840x32``
+     - the minimum blanking of the specification at a read latency that
+       makes the frame overhead equal to it: 300 frames of 64x32 with the
+       input held level, and 3 frames of 3840x32, without overflow and bit
+       exact
    * - ``top_track_static``, ``top_track_up``, ``top_track_down``,
        ``top_track_dark_walker``, ``top_track_frozen``
      - gain exactly one on a static scene, +30% and -30% steps followed in
