@@ -163,6 +163,7 @@ class Bench {
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
+    model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
 
@@ -263,6 +264,7 @@ class Bench {
     if (!in_reset_) service_irq();
     model_.advance();
     compare_output();
+    track_frame_done();
     if (cycle_ >= max_cycles_ && !timed_out_) {
       timed_out_ = true;
       fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
@@ -549,7 +551,10 @@ class Bench {
     }
     if (status & 2) {
       dones_seen_++;
-      gain_due_.push_back({cycle_ + 300, epoch_first_ + dones_seen_ - 1});
+      // after a merged status bit the gain belongs to the last frame done
+      uint64_t frame = epoch_first_ + dones_seen_ - 1;
+      if (done_next_ > frame + 1) frame = done_next_ - 1;
+      gain_due_.push_back({cycle_ + 300, frame});
     }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
@@ -557,6 +562,31 @@ class Bench {
       irq_busy_ = false;
     }
   }
+
+  // FRAME_DONE has no counter, so two frames that end within a few clocks of
+  // each other set IRQ_STATUS once. The harness notes when the model has each
+  // frame done and allows one lost count per such pair.
+  void track_frame_done() {
+    if (!compare_) return;
+    while (done_next_ < retired_next_ &&
+           (model_.out.empty() || model_.out.front().frame > done_next_)) {
+      done_cycles_.push_back(cycle_);
+      done_next_++;
+    }
+  }
+
+  uint64_t merged_dones() const {
+    uint64_t merged = 0;
+    for (size_t index = 1; index < done_cycles_.size(); index++) {
+      if (done_cycles_[index] - done_cycles_[index - 1] <= kDoneMergeClocks) merged++;
+    }
+    return merged;
+  }
+
+  static constexpr uint64_t kDoneMergeClocks = 32;
+  uint64_t retired_next_ = 0;
+  uint64_t done_next_ = 0;
+  std::vector<uint64_t> done_cycles_;
 
   // chroma drift from the stored records
 
@@ -836,6 +866,8 @@ class Bench {
     epoch_first_ = model_.first_frame_of_epoch();
     ended_at_epoch_ = model_.frames_ended();
     starts_seen_ = dones_seen_ = 0;
+    retired_next_ = done_next_ = epoch_first_;
+    done_cycles_.clear();
     commits_taken_ = 0;
     commits_unseen_ = 0;
     read_frames_ = 0;
@@ -1110,7 +1142,7 @@ bool Bench::drain() {
     if (compare) {
       done = done && !model_.beats_pending() && model_.out.empty() &&
              observed_.empty() && !model_.writes_pending() &&
-             dones_seen_ == model_.frames_ended() - ended_at_epoch_;
+             dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
     }
     return done;
   };
@@ -1162,6 +1194,17 @@ void Bench::final_checks() {
          std::to_string(commits_taken_));
   }
   if (compare) {
+    uint64_t ended = model_.frames_ended() - ended_at_epoch_;
+    uint64_t merged = merged_dones();
+    if (merged) {
+      std::printf("  FRAME_DONE seen %" PRIu64 " times for %" PRIu64 " frames, %" PRIu64
+                  " frames done within %" PRIu64 " clocks of the one before\n",
+                  dones_seen_, ended, merged, kDoneMergeClocks);
+    }
+    if (dones_seen_ > ended || dones_seen_ + merged < ended) {
+      fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times, model " +
+           std::to_string(ended) + " frames");
+    }
     uint64_t started = model_.frames_started() - epoch_first_;
     if (starts_seen_ != started) {
       fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " + std::to_string(started));

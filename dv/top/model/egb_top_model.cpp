@@ -110,6 +110,7 @@ void TopModel::advance() {
       if (item.second.frame == &front) waiting = true;
     }
     if (waiting) break;
+    if (on_retire) on_retire(front.number);
     frames_.pop_front();
   }
 }

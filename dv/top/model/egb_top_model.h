@@ -45,6 +45,9 @@ class TopModel {
                      uint32_t gain)>
       on_pair;
 
+  // a frame whose output was produced and whose writes were all answered
+  std::function<void(uint64_t frame)> on_retire;
+
   TopModel();
 
   // rst_n; frames in flight are dropped and the memory image is kept
