@@ -1,6 +1,7 @@
 #ifndef EGB_REG_MODEL_H
 #define EGB_REG_MODEL_H
 
+#include <algorithm>
 #include <cstdint>
 #include <map>
 
@@ -210,6 +211,7 @@ class RegModel {
       return true;
     }
     active_ = shadow_;
+    apply_limits(active_);
     shadow_[kRegCtrl] &= ~0x4u;
     for (int zone = 0; zone < kZones; zone++)
       shadow_[reg_zone_ctrl(zone)] &= ~0x4u;
@@ -270,6 +272,31 @@ class RegModel {
       if ((zone_ctrl >> 2) & 1) cfg.zone_reset |= 1u << zone;
     }
     return cfg;
+  }
+
+  // field limits of the commit, in the order of the specification's table;
+  // reads keep the value as written
+  static void apply_limits(std::map<uint32_t, uint32_t>& regs) {
+    auto set_field = [&regs](uint32_t addr, int shift, uint32_t mask, uint32_t value) {
+      regs[addr] = (regs[addr] & ~(mask << shift)) | ((value & mask) << shift);
+    };
+    auto field = [&regs](uint32_t addr, int shift, uint32_t mask) {
+      return (regs.at(addr) >> shift) & mask;
+    };
+    if (field(kRegLearn, 0, 0xFFFF) == 0) set_field(kRegLearn, 0, 0xFFFF, 1);
+    if (field(kRegMatch, 0, 0xFF) == 0) set_field(kRegMatch, 0, 0xFF, 1);
+    if (field(kRegInitWeight, 0, 0xFFFF) == 0) set_field(kRegInitWeight, 0, 0xFFFF, 1);
+    uint32_t var_min = std::max(field(kRegVarLimit, 0, 0x7FFF), 1u);
+    uint32_t var_max = std::max(field(kRegVarLimit, 16, 0x7FFF), var_min);
+    set_field(kRegVarLimit, 0, 0x7FFF, var_min);
+    set_field(kRegVarLimit, 16, 0x7FFF, var_max);
+    uint32_t init_var = field(kRegInitVar, 0, 0x7FFF);
+    set_field(kRegInitVar, 0, 0x7FFF, std::min(std::max(init_var, var_min), var_max));
+    set_field(kRegTrackClamp, 0, 0xFFFF, std::min(field(kRegTrackClamp, 0, 0xFFFF), kGainOne));
+    set_field(kRegTrackClamp, 16, 0xFFFF, std::max(field(kRegTrackClamp, 16, 0xFFFF), kGainOne));
+    if (field(kRegShadow, 0, 0xFF) > field(kRegShadow, 8, 0xFF)) set_field(kRegMode, 1, 1, 0);
+    uint32_t stride = (field(kRegFrameSize, 0, 0xFFF) + 63) >> 6;
+    set_field(kRegMaskStride, 4, 0xFFF, std::max(field(kRegMaskStride, 4, 0xFFF), stride));
   }
 
   const std::map<uint32_t, Field>& fields() const { return fields_; }
