@@ -188,6 +188,10 @@ README's known issues).
      - the hold bit, a second random start state, every port in reset
    * - ``top_random_init_seed9``
      - the main path from random start seed 9
+   * - ``top_field_limits``
+     - ALPHA and K2 of 0, VAR_MAX below VAR_MIN, INIT_VAR below both and a
+       TRACK_CLAMP with LO above one and HI below one, brought into range by
+       the commit: bit exact, and the gain stays at one through a +30% step
    * - ``top_seq_alias_128``, ``top_seq_alias_255``, ``top_seq_alias_511``
      - a bypass run of 128, 255 and 511 frames, then a model frame cut in
        line 0 with its writes answered 600 to 800 clocks late. The next model
