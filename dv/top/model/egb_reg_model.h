@@ -86,6 +86,15 @@ struct FrameConfig {
   uint64_t model_base = 0;
   Zone zone[kZones];
   uint32_t zone_reset = 0;
+  // mask chain, banks by frame parity
+  bool shadow_en = false;
+  uint32_t shadow_lo = 0;
+  uint32_t shadow_hi = 0;
+  uint32_t shadow_chroma = 0;
+  bool morph_5x5 = false;
+  uint64_t mask_base[2] = {};
+  uint64_t tile_base[2] = {};
+  uint32_t mask_stride = 0;
 };
 
 // shadowed registers as software sees them, and the commit
@@ -259,6 +268,20 @@ class RegModel {
     cfg.model_base = (static_cast<uint64_t>(regs.at(kRegModelBaseHi) & 0xFF)
                       << 32) |
                      (regs.at(kRegModelBaseLo) & 0xFFFFFFC0u);
+    cfg.morph_5x5 = (mode >> 2) & 1;
+    cfg.shadow_en = (mode >> 1) & 1;
+    uint32_t shadow = regs.at(kRegShadow);
+    cfg.shadow_lo = shadow & 0xFF;
+    cfg.shadow_hi = (shadow >> 8) & 0xFF;
+    cfg.shadow_chroma = (shadow >> 16) & 0xFF;
+    auto address = [&regs](uint32_t low, uint32_t high) {
+      return (static_cast<uint64_t>(regs.at(high) & 0xFF) << 32) | (regs.at(low) & 0xFFFFFFF0u);
+    };
+    cfg.mask_base[0] = address(kRegMaskBase0Lo, kRegMaskBase0Hi);
+    cfg.mask_base[1] = address(kRegMaskBase1Lo, kRegMaskBase1Hi);
+    cfg.tile_base[0] = address(kRegTileBase0Lo, kRegTileBase0Hi);
+    cfg.tile_base[1] = address(kRegTileBase1Lo, kRegTileBase1Hi);
+    cfg.mask_stride = regs.at(kRegMaskStride) & 0xFFF0;
     for (int zone = 0; zone < kZones; zone++) {
       uint32_t x = regs.at(reg_zone_x(zone));
       uint32_t y = regs.at(reg_zone_y(zone));
