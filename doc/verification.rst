@@ -276,12 +276,17 @@ block that falls behind the input by a few clocks per frame fails long before
 the FIFO overflows. At 64x32 a read latency two clocks above the minimum
 blanking's limit fails it within 100 frames.
 
-``make top-seeds`` replaces the seed of every case, the random start state of
-every flop and memory and the memory and output timing draws with it. Its
-last run, over 25 cases and seeds 1 to 24, passed 524 of 600 runs. Seeds 6, 9
-and 16 stop every case on the register file's reset assertion, and
-``top_cut_stress`` from seed 4 ends two frames 3 clocks apart (see the
-README's known issues).
+``make top-seeds`` replaces the seed of every case, and with it the random
+start state of every flop and memory and the memory and output timing draws.
+Its first run, over the 25 cases of that time and seeds 1 to 24, passed 524
+of 600 runs. Seeds 6, 9 and 16 stopped every case on the register file's
+reset assertion, which was then fixed in its checker, and ``top_cut_stress``
+from seed 4 ended two frames 3 clocks apart, which the harness now allows. A
+second run over 33 cases, leaving out ``top_seq_alias_255``,
+``top_seq_alias_511`` and ``top_blank_min_64x32`` for their length, was
+stopped after seeds 1 to 9 for lack of time. Every run passed except the
+known failing ``top_cut_invalidate`` and ``top_seq_alias_128``. Both runs
+were made before the mask chain was connected at the top.
 
 .. list-table::
    :header-rows: 1
@@ -340,9 +345,9 @@ README's known issues).
        so the next frame waits for the fence while line 0 is reported
    * - ``top_blank_min_64x32``, ``top_blank_min_3840x32``
      - the minimum blanking of the specification at a read latency that
-       makes the frame overhead equal to it: 300 frames of 64x32 with the
-       input held level, and 3 frames of 3840x32, without overflow and bit
-       exact
+       makes the frame overhead equal to it (3 clocks after every line, 135
+       clocks): 300 frames of 64x32 with the input held level, and 3 frames
+       of 3840x32, without overflow and bit exact
    * - ``top_track_static``, ``top_track_up``, ``top_track_down``,
        ``top_track_dark_walker``, ``top_track_frozen``
      - gain exactly one on a static scene, +30% and -30% steps followed in
