@@ -606,16 +606,8 @@ class Bench {
     }
     if (status & 2) {
       dones_seen_++;
-      // after a merged status bit the gain belongs to the last frame done
-      uint64_t frame = epoch_first_ + dones_seen_ - 1;
-      if (done_next_ > frame + 1) frame = done_next_ - 1;
-      gain_due_.push_back({cycle_ + 300, frame});
-      if (mask_check_) {
-        for (uint64_t number = std::max(done_reported_, epoch_first_); number <= frame; number++) {
-          mask_check_->frame_done(number, cycle_);
-        }
-      }
-      done_reported_ = frame + 1;
+      gain_due_.push_back({cycle_ + 300, epoch_first_ + dones_seen_ - 1});
+      if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
     }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
@@ -647,7 +639,6 @@ class Bench {
   static constexpr uint64_t kDoneMergeClocks = 32;
   uint64_t retired_next_ = 0;
   uint64_t done_next_ = 0;
-  uint64_t done_reported_ = 0;
   std::vector<uint64_t> done_cycles_;
 
   // chroma drift from the stored records
