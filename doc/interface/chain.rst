@@ -1,10 +1,9 @@
 The mask leaves the engine as one foreground bit per pixel. It passes through
 the shadow classifier, the mask morphology and the zone and tile statistics
 with the mask writer, in that order, while the denoise blender works on the
-video. Until the shadow classifier is connected at the top, the mask enters
-the morphology straight from the engine with every shadow bit 0. Until the
-denoise blender exists, the output stream carries the input pixels, delayed,
-and padding pixels as described in `Video streams and frames`_.
+video. Until the denoise blender exists, the output stream carries the input
+pixels, delayed, and padding pixels as described in `Video streams and
+frames`_.
 
 Bypass frames produce no engine results and therefore never reach the
 chain. The chain sees model frames only, mono and color alike.
@@ -299,6 +298,24 @@ would give it, because a pixel is sent only when every input pixel within
 ``2k-2`` rows and columns of it has arrived. The unit takes the next frame's
 first beat at once, and it finishes the frames before the cut frame
 normally.
+
+A cut marker can also arrive while no frame is open at the input: as the
+first beat after reset, after a frame's ``eof``, or after another marker. The
+shadow classifier sends such a marker when a frame is cut within its first
+``W + 1`` pixels. The marker then stands for a whole frame of which no pixel
+arrives. The unit reads only its ``parity`` and not ``eng_snap``, and it
+sends one cut marker for that frame, with the same ``parity`` and every other
+field zero, after the last pixel of the frames before it, as for a cut frame
+none of whose pixels it has sent. The statistics unit then writes nothing for
+the frame (see `Frames, cuts and changes`_).
+
+A frame has at most one cut marker, so a marker that arrives with no frame
+open belongs to a later frame than the last one that entered the unit,
+whether that frame ended with ``eof`` or with its own marker. When the marker
+is taken, ``eng_snap[parity]`` holds its frame's snapshot, whose ``seq``
+differs from that of the frame that entered last unless the two frames are a
+multiple of 256 frames apart. The next beat after the marker is the ``sof``
+pixel of a later frame or the marker of another frame with no pixel.
 
 End of frame and blanking
 ^^^^^^^^^^^^^^^^^^^^^^^^^

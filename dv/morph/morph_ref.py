@@ -79,6 +79,15 @@ def cut_point(rng, width, height):
     return int(rng.integers(1, width * height))
 
 
+def write_marker(out, rng, widths, heights):
+    """A frame cut before its first pixel, sent as a cut marker alone."""
+    width = int(rng.choice(widths))
+    height = int(rng.choice(heights))
+    size = int(rng.choice([3, 5]))
+    none = np.zeros((height, width), dtype=bool)
+    write_frame(out, none, none, size, 0)
+
+
 def write_edge_cases(out, rng):
     # frames whose window rows outside the frame must not count as set
     def top_set(width, height, rows):
@@ -108,6 +117,8 @@ def main():
     parser.add_argument("--heights", default="32,33")
     parser.add_argument("--repeat", type=int, default=1)
     parser.add_argument("--cuts", type=int, default=4)
+    parser.add_argument("--markers", type=int, default=0,
+                        help="frames sent as a cut marker alone, in runs of one to three")
     parser.add_argument("--edges", action="store_true", help="the fixed edge cases only")
     parser.add_argument("--runs", default="",
                         help="width:height:size:count,... in this order, instead of a shuffle")
@@ -131,9 +142,21 @@ def main():
         order = list(rng.permutation(len(frames)))
     cut_before = set(int(v) for v in rng.choice(len(frames), size=min(args.cuts, len(frames)),
                                                   replace=False))
+    # runs of markers before a frame or after the last one, the first run right after reset
+    marker_runs = {}
+    if args.markers:
+        marker_runs[order[0]] = 1
+        placed = 1
+        while placed < args.markers:
+            run = min(int(rng.integers(1, 4)), args.markers - placed)
+            slot = int(rng.integers(0, len(frames) + 1))
+            marker_runs[slot] = marker_runs.get(slot, 0) + run
+            placed += run
 
     with open(args.out, "w", encoding="ascii") as out:
         for index in order:
+            for _ in range(marker_runs.get(index, 0)):
+                write_marker(out, rng, widths, heights)
             width, height, size = frames[index]
             if index in cut_before:
                 fg, pad = random_mask(rng, width, height)
@@ -142,8 +165,12 @@ def main():
                     fg[:] = True
                 write_frame(out, fg, pad, size, cut_point(rng, width, height),
                             random_shadow(rng, fg))
+                if args.markers and rng.random() < 0.5:
+                    write_marker(out, rng, widths, heights)
             fg, pad = random_mask(rng, width, height)
             write_frame(out, fg, pad, size, -1, random_shadow(rng, fg))
+        for _ in range(marker_runs.get(len(frames), 0)):
+            write_marker(out, rng, widths, heights)
 
 
 if __name__ == "__main__":

@@ -23,8 +23,10 @@ $(MORPH_BUILD)/harness/Vtb_morph_top: $(MORPH_RTL) $(MORPH_CHECKER) dv/morph/tb_
 	  -CFLAGS "-std=c++17 -O2" $(MORPH_RTL) $(MORPH_CHECKER) dv/morph/tb_morph_top.sv \
 	  $(abspath dv/morph/tb_morph.cpp)
 
-# masks and their expected cleaned masks, name: seed, widths, heights, repeats, cut frames
-MORPH_SETS := small:1:64,65,130:32,33:3:4 mixed:2:64,65,130:32,33:2:6 wide:3:3840:32,33:1:2
+# masks and their expected cleaned masks, name: seed, widths, heights, repeats, cut frames, and
+# optionally frames that are a cut marker alone
+MORPH_SETS := small:1:64,65,130:32,33:3:4 mixed:2:64,65,130:32,33:2:6 wide:3:3840:32,33:1:2 \
+  markers:8:64,65,130:32,33:2:6:12
 # runs of one size for the drain and blanking figures, width:height:size:count
 MORPH_TIMING_RUNS := 3840:32:5:3,3840:32:3:3,130:32:5:3,130:32:3:3,65:32:5:3,64:32:3:3,64:32:5:3
 
@@ -32,7 +34,8 @@ define MORPH_SET
 $(MORPH_BUILD)/$(word 1,$(1)).txt: dv/morph/morph_ref.py
 	mkdir -p $(MORPH_BUILD)
 	$(MORPH_PYTHON) dv/morph/morph_ref.py --out $$@ --seed $(word 2,$(1)) --widths $(word 3,$(1)) \
-	  --heights $(word 4,$(1)) --repeat $(word 5,$(1)) --cuts $(word 6,$(1))
+	  --heights $(word 4,$(1)) --repeat $(word 5,$(1)) --cuts $(word 6,$(1)) \
+	  $(if $(word 7,$(1)),--markers $(word 7,$(1)))
 endef
 
 $(foreach set,$(MORPH_SETS),$(eval $(call MORPH_SET,$(subst :, ,$(set)))))
@@ -55,7 +58,10 @@ test-morph: $(MORPH_BUILD)/harness/Vtb_morph_top $(MORPH_BUILD)/timing.txt $(MOR
 	    "mixed +seed=2 +valid=40 +ready=90 +verilator+rand+reset+2 +verilator+seed+2" \
 	    "mixed +seed=6 +valid=95 +ready=95" \
 	    "edges +seed=7 +valid=90 +ready=90 +verilator+rand+reset+2 +verilator+seed+7" \
-	    "wide +seed=3 +valid=80 +ready=80" "timing +timing +idle_gap" "timing +timing"; do \
+	    "wide +seed=3 +valid=80 +ready=80" "timing +timing +idle_gap" "timing +timing" \
+	    "markers +seed=8 +valid=70 +ready=40" \
+	    "markers +seed=9 +valid=100 +ready=25 +verilator+rand+reset+2 +verilator+seed+9" \
+	    "markers +seed=10 +valid=100 +ready=100 +idle_gap"; do \
 	  set -- $$run; set=$$1; shift; \
 	  echo "morph $$set $$*"; \
 	  $(MORPH_BUILD)/harness/Vtb_morph_top +file=$(MORPH_BUILD)/$$set.txt "$$@" || status=1; \

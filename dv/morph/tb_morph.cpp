@@ -105,6 +105,8 @@ class Bench {
  private:
   void tick();
   void drive_input();
+  void set_snapshot(const Frame& frame, int parity);
+  void start_frame();
   void check_output();
   void check_idle();
   bool fail(const char* fmt, ...);
@@ -134,6 +136,7 @@ class Bench {
   long pixels_checked_ = 0;
   long shadow_pixels_ = 0;
   long cut_pixels_ = 0;
+  long lone_markers_ = 0;
 };
 
 bool Bench::fail(const char* fmt, ...) {
@@ -167,7 +170,7 @@ void Bench::drive_input() {
   const Frame& frame = frames_[in_frame_];
   const int parity = static_cast<int>(in_frame_ & 1);
   if (!presenting_) {
-    if (opt_.idle_gap && in_pos_ == 0 && !in_marker_ && !dut_->idle) {
+    if (opt_.idle_gap && in_pos_ == 0 && !dut_->idle) {
       dut_->in_valid = 0;
       return;
     }
@@ -179,6 +182,9 @@ void Bench::drive_input() {
   }
   dut_->in_valid = 1;
   dut_->in_parity = parity;
+  if (in_pos_ == 0) {
+    set_snapshot(frame, parity);
+  }
   if (in_marker_) {
     dut_->in_cut = 1;
     dut_->in_sof = dut_->in_eol = dut_->in_eof = dut_->in_pad = dut_->in_fg = 0;
@@ -197,16 +203,27 @@ void Bench::drive_input() {
   dut_->in_fg = frame.fg[in_pos_];
   dut_->in_pad = frame.pad[in_pos_];
   dut_->in_shadow = frame.shadow[in_pos_];
-  if (in_pos_ == 0) {
-    if (parity) {
-      dut_->snap_width1 = frame.width;
-      dut_->snap_height1 = frame.height;
-    } else {
-      dut_->snap_width0 = frame.width;
-      dut_->snap_height0 = frame.height;
-    }
-    dut_->snap_5x5 = (dut_->snap_5x5 & ~(1u << parity)) | ((frame.size == 5) << parity);
+}
+
+// the engine's slot of the frame's parity, as it stands at the frame's first beat
+void Bench::set_snapshot(const Frame& frame, int parity) {
+  const unsigned seq = static_cast<unsigned>(in_frame_ & 0xff);
+  if (parity) {
+    dut_->snap_width1 = frame.width;
+    dut_->snap_height1 = frame.height;
+    dut_->snap_seq1 = seq;
+  } else {
+    dut_->snap_width0 = frame.width;
+    dut_->snap_height0 = frame.height;
+    dut_->snap_seq0 = seq;
   }
+  dut_->snap_5x5 = (dut_->snap_5x5 & ~(1u << parity)) | ((frame.size == 5) << parity);
+}
+
+// a frame cut at pixel 0 is a cut marker alone
+void Bench::start_frame() {
+  in_pos_ = 0;
+  in_marker_ = in_frame_ < frames_.size() && frames_[in_frame_].cut_at == 0;
 }
 
 void Bench::check_output() {
@@ -226,6 +243,7 @@ void Bench::check_output() {
         dut_->out_cls) {
       fail("frame %zu: cut marker with fields set", out_frame_);
     }
+    if (frame.cut_at == 0) ++lone_markers_;
     ++out_frame_;
     out_pos_ = 0;
     return;
@@ -276,8 +294,7 @@ void Bench::check_output() {
 // idle only once every taken beat has left
 void Bench::check_idle() {
   if (!dut_->idle) return;
-  const bool open_input = in_pos_ != 0 || in_marker_;
-  if (open_input || out_frame_ != in_frame_) {
+  if (in_pos_ != 0 || out_frame_ != in_frame_) {
     fail("idle with input frame %zu at %ld and output frame %zu at %ld", in_frame_, in_pos_,
          out_frame_, out_pos_);
   }
@@ -293,6 +310,7 @@ bool Bench::run() {
   dut_->in_valid = 0;
   dut_->out_ready = 0;
   dut_->snap_5x5 = 0;
+  start_frame();
   for (int i = 0; i < 3; ++i) tick();
   dut_->rst_n = 1;
   tick();
@@ -332,10 +350,9 @@ bool Bench::run() {
         dut_->snap_5x5 ^= 1u << parity;
       }
       if (in_marker_) {
-        in_marker_ = false;
         last_beat_cycle_[in_frame_] = cycle_;
         ++in_frame_;
-        in_pos_ = 0;
+        start_frame();
       } else {
         ++in_pos_;
         if (frame.cut_at >= 0 && in_pos_ == frame.cut_at) {
@@ -343,7 +360,7 @@ bool Bench::run() {
         } else if (in_pos_ == static_cast<long>(frame.width) * frame.height) {
           last_beat_cycle_[in_frame_] = cycle_;
           ++in_frame_;
-          in_pos_ = 0;
+          start_frame();
         }
       }
     }
@@ -394,9 +411,10 @@ bool Bench::run() {
 
   dut_->final();
   delete dut_;
-  std::printf("%zu frames, %ld pixels checked (%ld shadow, %ld of cut frames), %" PRIu64
-              " cycles, %d errors\n",
-              frames_.size(), pixels_checked_, shadow_pixels_, cut_pixels_, cycle_, errors_);
+  std::printf("%zu frames, %ld pixels checked (%ld shadow, %ld of cut frames), %ld cut markers "
+              "alone, %" PRIu64 " cycles, %d errors\n",
+              frames_.size(), pixels_checked_, shadow_pixels_, cut_pixels_, lone_markers_, cycle_,
+              errors_);
   return errors_ == 0;
 }
 

@@ -1,36 +1,38 @@
 module tb_morph_top
   import egb_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               in_valid,
-    output logic               in_ready,
-    input  logic               in_cut,
-    input  logic               in_sof,
-    input  logic               in_eol,
-    input  logic               in_eof,
-    input  logic               in_pad,
-    input  logic               in_parity,
-    input  logic [COORD_W-1:0] in_x,
-    input  logic [COORD_W-1:0] in_line,
-    input  logic               in_fg,
-    input  logic               in_shadow,
-    input  logic [COORD_W-1:0] snap_width0,
-    input  logic [COORD_W-1:0] snap_width1,
-    input  logic [COORD_W-1:0] snap_height0,
-    input  logic [COORD_W-1:0] snap_height1,
-    input  logic [        1:0] snap_5x5,
-    output logic               out_valid,
-    input  logic               out_ready,
-    output logic               out_cut,
-    output logic               out_sof,
-    output logic               out_eol,
-    output logic               out_eof,
-    output logic               out_parity,
-    output logic [COORD_W-1:0] out_x,
-    output logic [COORD_W-1:0] out_line,
-    output logic [CLASS_W-1:0] out_cls,
-    output logic               idle
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  logic                   in_cut,
+    input  logic                   in_sof,
+    input  logic                   in_eol,
+    input  logic                   in_eof,
+    input  logic                   in_pad,
+    input  logic                   in_parity,
+    input  logic [    COORD_W-1:0] in_x,
+    input  logic [    COORD_W-1:0] in_line,
+    input  logic                   in_fg,
+    input  logic                   in_shadow,
+    input  logic [    COORD_W-1:0] snap_width0,
+    input  logic [    COORD_W-1:0] snap_width1,
+    input  logic [    COORD_W-1:0] snap_height0,
+    input  logic [    COORD_W-1:0] snap_height1,
+    input  logic [            1:0] snap_5x5,
+    input  logic [FRAME_SEQ_W-1:0] snap_seq0,
+    input  logic [FRAME_SEQ_W-1:0] snap_seq1,
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output logic                   out_cut,
+    output logic                   out_sof,
+    output logic                   out_eol,
+    output logic                   out_eof,
+    output logic                   out_parity,
+    output logic [    COORD_W-1:0] out_x,
+    output logic [    COORD_W-1:0] out_line,
+    output logic [    CLASS_W-1:0] out_cls,
+    output logic                   idle
 );
 
   egb_class_t in_pix;
@@ -56,8 +58,8 @@ module tb_morph_top
     snap[1].cfg.height = snap_height1;
     snap[0].cfg.morph_5x5 = snap_5x5[0];
     snap[1].cfg.morph_5x5 = snap_5x5[1];
-    snap[0].seq = 8'd0;
-    snap[1].seq = 8'd1;
+    snap[0].seq = snap_seq0;
+    snap[1].seq = snap_seq1;
   end
 
   egb_morph u_morph (

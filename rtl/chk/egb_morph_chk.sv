@@ -30,11 +30,14 @@ module egb_morph_chk
   localparam int unsigned FRAME_W = $clog2(FRAMES);
 
   typedef struct packed {
+    logic               lone;
+    logic               parity;
     logic [COORD_W-1:0] width;
     logic [COORD_W-1:0] height;
   } frame_t;
 
   logic in_take;
+  logic in_frame_enter;
   logic out_take;
 
   // frames between the two ports, in order
@@ -44,6 +47,8 @@ module egb_morph_chk
   logic [FRAME_W:0] frame_count_q;
   frame_t frame_head;
   logic in_open_q;
+  logic in_seen_q;
+  logic [FRAME_SEQ_W-1:0] in_seq_q;
   logic [COORD_W-1:0] in_x_q;
   logic [COORD_W-1:0] in_line_q;
   logic [COORD_W-1:0] out_x_q;
@@ -51,6 +56,7 @@ module egb_morph_chk
   logic out_frame_done;
 
   assign in_take = cls_morph_valid && morph_cls_ready;
+  assign in_frame_enter = in_take && !in_open_q;
   assign out_take = morph_stats_valid && stats_morph_ready;
   assign frame_head = frame_q[frame_head_q];
   assign out_frame_done = out_take && (morph_stats_pix.cut || morph_stats_pix.eof);
@@ -61,19 +67,26 @@ module egb_morph_chk
       frame_tail_q <= '0;
       frame_count_q <= '0;
       in_open_q <= 1'b0;
+      in_seen_q <= 1'b0;
+      in_seq_q <= '0;
       in_x_q <= '0;
       in_line_q <= '0;
       out_x_q <= '0;
       out_line_q <= '0;
     end else begin
-      if (in_take && cls_morph_pix.sof) begin
+      // a cut marker with no frame open is a frame of its own
+      if (in_frame_enter) begin
         frame_q[frame_tail_q] <= '{
+            lone: cls_morph_pix.cut,
+            parity: cls_morph_pix.parity,
             width: eng_snap[cls_morph_pix.parity].cfg.width,
             height: eng_snap[cls_morph_pix.parity].cfg.height
         };
         frame_tail_q <= frame_tail_q + 1'b1;
+        in_seen_q <= 1'b1;
+        in_seq_q <= eng_snap[cls_morph_pix.parity].seq;
       end
-      frame_count_q <= frame_count_q + (FRAME_W + 1)'(in_take && cls_morph_pix.sof)
+      frame_count_q <= frame_count_q + (FRAME_W + 1)'(in_frame_enter)
           - (FRAME_W + 1)'(out_frame_done);
       if (out_frame_done) begin
         frame_head_q <= frame_head_q + 1'b1;
@@ -139,12 +152,21 @@ module egb_morph_chk
       (cls_morph_pix.line == frame_q[frame_tail_q-1'b1].height - 1'b1))))
   else $error("input line or frame length differs from the snapshot");
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_take && cls_morph_pix.cut |-> in_open_q)
-  else $error("cut marker outside a frame");
+  // the sequence number wraps, so a frame 256 frames after the previous one, with only bypass
+  // frames between them, would be taken for the same frame here
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_frame_enter && cls_morph_pix.cut |->
+      !in_seen_q || (eng_snap[cls_morph_pix.parity].seq != in_seq_q))
+  else $error("cut marker for a frame that has already entered");
 
   // output pixel counts per line and frame
   assert property (@(posedge clk) disable iff (!rst_n) out_take |-> frame_count_q != '0)
   else $error("output beat with no frame taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_take && (frame_count_q != '0) |-> (morph_stats_pix.parity == frame_head.parity) &&
+      (!frame_head.lone || morph_stats_pix.cut))
+  else $error("output beat of the wrong frame, or a pixel of a frame that entered as a cut marker");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_take && !morph_stats_pix.cut |->
