@@ -19,7 +19,7 @@ There are no clock-domain crossings.
            |                                  |    |     | fence
            |                      m_axi_model AR/R -> fetch
            |
-           | zone counts     engine results -> chain entry -> morph -> stats -> m_axi_mask AW/W/B
+           | zone counts     engine results -> chain entry -> shadow -> morph -> stats -> m_axi_mask AW/W/B
            +-------------------------------------------------------------+
 
 Units
@@ -68,6 +68,10 @@ Units
      - chain entry
      - second FIFO of ``OUT_CREDITS`` results toward the mask chain, class
        conversion, engine credit once both FIFOs freed an entry
+   * - ``egb_shadow``
+     - shadow classifier
+     - shadow class of foreground pixels from the luma ratio and chroma
+       against the background means
    * - ``egb_morph``
      - mask morphology
      - opening and closing of the mask, 3x3 or 5x5
@@ -100,11 +104,11 @@ snapshot of a parity into its own slot when it issues the first pixel of that
 frame, and it never issues a start of frame of parity ``p`` while a beat of
 parity ``p`` is still in its pipeline. The writeback and the tracker copy the
 engine's slot (``eng_snap``) when they take the first record or sample of a
-frame. The morphology and the statistics copy the engine's slot when they
-take the first beat of a frame. Because they can lag the engine by more than a
-frame when frames are short, the engine's input holds the first pixel of a
-frame while two frames have entered the engine whose first beat the
-statistics unit has not taken (``egb_stats_gate``).
+frame. The shadow classifier, the morphology and the statistics copy the
+engine's slot when they take the first beat of a frame. Because they can lag
+the engine by more than a frame when frames are short, the engine's input
+holds the first pixel of a frame while two frames have entered the engine
+whose first beat the statistics unit has not taken (``egb_stats_gate``).
 
 The snapshot carries the frame sequence number (``seq``, 8 bits, incremented
 per frame), ``invalidate`` (every line of the map was set at this commit) and
@@ -173,12 +177,10 @@ Mask chain
 ``egb_stats_fork`` pushes every result that enters the output stage into its
 own FIFO, keeping the fields that the shadow classifier reads, and returns
 ``out_eng_credit`` to the engine once both FIFOs freed the entry.
-``fork_shadow_valid``, ``shadow_fork_ready`` and ``fork_shadow_result`` are
-meant for the shadow classifier, which is not connected yet. The top level
-turns the beats into ``egb_class_t`` for the morphology
-(``shadow_morph_valid``, ``morph_shadow_ready``, ``shadow_morph_pix``) with
-``fg`` cleared on padding and ``shadow`` zero. The morphology's
-``morph_stats_valid``,
+``fork_shadow_valid``, ``shadow_fork_ready`` and ``fork_shadow_result`` feed
+the shadow classifier, whose ``egb_class_t`` beats feed the morphology
+(``shadow_morph_valid``, ``morph_shadow_ready``, ``shadow_morph_pix``). The
+morphology's ``morph_stats_valid``,
 ``stats_morph_ready`` and ``morph_stats_pix`` (``egb_mask_pix_t``) feed the
 statistics. The writeback's ``wb_fc_closed`` pulse passes through the
 statistics unit, which forwards it to the frame controller once the same

@@ -7,6 +7,7 @@ rtl/egb_reset_sync.sv
 -f rtl/engine.f
 -f rtl/tracker.f
 -f rtl/fc.f
+-f rtl/shadow.f
 -f rtl/morph.f
 -f rtl/stats.f
 rtl/egb_top.sv

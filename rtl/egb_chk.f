@@ -7,6 +7,7 @@ rtl/chk/egb_frame_ctrl_chk.sv
 rtl/chk/egb_input_fifo_chk.sv
 rtl/chk/egb_line_map_chk.sv
 rtl/chk/egb_out_chk.sv
+rtl/chk/egb_shadow_chk.sv
 rtl/chk/egb_morph_chk.sv
 rtl/chk/egb_mask_writer_chk.sv
 rtl/chk/egb_stats_chk.sv

@@ -160,10 +160,7 @@ module egb_top
   logic fork_eng_credit;
   logic fork_shadow_valid;
   logic shadow_fork_ready;
-  // the background means and pixel values are for the shadow classifier
-  /* verilator lint_off UNUSEDSIGNAL */
   egb_result_t fork_shadow_result;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic shadow_morph_valid;
   logic morph_shadow_ready;
   egb_class_t shadow_morph_pix;
@@ -417,23 +414,22 @@ module egb_top
       .fork_shadow_result(fork_shadow_result)
   );
 
-  // the shadow classifier is not connected, so every foreground pixel stays foreground
-  always_comb begin
-    shadow_morph_valid = fork_shadow_valid;
-    shadow_fork_ready = morph_shadow_ready;
-    shadow_morph_pix = '{
-        cut: fork_shadow_result.cut,
-        sof: fork_shadow_result.sof,
-        eol: fork_shadow_result.eol,
-        eof: fork_shadow_result.eof,
-        pad: fork_shadow_result.pad,
-        parity: fork_shadow_result.parity,
-        x: fork_shadow_result.x,
-        line: fork_shadow_result.line,
-        fg: fork_shadow_result.fg && !fork_shadow_result.pad,
-        shadow: 1'b0
-    };
-  end
+  egb_shadow #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_shadow (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .res_shadow_valid  (fork_shadow_valid),
+      .shadow_res_ready  (shadow_fork_ready),
+      .res_shadow_result (fork_shadow_result),
+      .eng_snap          (eng_snap),
+      .shadow_morph_valid(shadow_morph_valid),
+      .morph_shadow_ready(morph_shadow_ready),
+      .shadow_morph_pix  (shadow_morph_pix),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .shadow_idle       ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   egb_morph #(
       .MAX_WIDTH(MAX_WIDTH)
