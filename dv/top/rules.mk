@@ -142,4 +142,4 @@ test-mask-scipy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 	  --logs $(TOP_BUILD)/mask_logs $(MASK_CASES)
 	python3 dv/top/mask_scipy.py --known dv/top/KNOWN_FAILING $(TOP_BUILD)/mask_logs/*.mask
 
-TEST_TARGETS += test-mask-model
+TEST_TARGETS += test-mask-model test-mask-scipy
