@@ -253,7 +253,9 @@ that test is not yet written or does not yet pass.
        chain. The classifier holds one line, so the morphology receives the
        frame's cut marker with no pixel before it, and its checker stops.
      - medium
-     - not yet fixed: the classifier is not connected at the top until the
-       morphology takes a cut marker of a frame it has not opened
-     - ``make test-top``: ``top_mask_cuts``, ``top_reset_mid`` (with the
-       classifier connected)
+     - A cut marker with no frame open is a frame of its own, which the
+       morphology sends on as one cut beat (`Post-engine chain`, mask
+       morphology, cut frames). Its checker takes the marker as such.
+     - ``make test-morph`` (lone markers); ``make test-top``:
+       ``top_mask_cuts``, ``top_mask_cut_runs``, ``top_reset_mid``,
+       ``top_mask_reset_mid``, ``top_cut_stress``
