@@ -76,6 +76,7 @@ module egb_fetch
   logic                               start_geom_q;
   logic                               cut_seen_q;
   logic                               start_take;
+  logic                               start_follows;
 
   // frame being read
   logic                               reading_q;
@@ -210,6 +211,13 @@ module egb_fetch
   end
 
   // frame state
+  // A start that does not follow the last frame read ends a bypass run. The
+  // frame controller starts it only once every earlier frame has closed, so
+  // it reads without the fence, which is then trusted again as after reset.
+  // The fence still shows the frame before the run, whose sequence number
+  // can alias with the new one.
+  assign start_follows = (start_seq_q == frame_seq_q + 1'b1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reading_q     <= 1'b0;
@@ -222,7 +230,7 @@ module egb_fetch
       if (start_take) begin
         reading_q     <= 1'b1;
         had_frame_q   <= 1'b1;
-        prev_valid_q  <= had_frame_q;
+        prev_valid_q  <= had_frame_q && start_follows;
         prev_seq_q    <= frame_seq_q;
         frame_seq_q   <= start_seq_q;
         wait_closed_q <= start_geom_q;
@@ -348,6 +356,8 @@ module egb_fetch
   // once a frame has opened at the writeback
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fence_seen_q <= 1'b0;
+    end else if (start_take && !start_follows) begin
       fence_seen_q <= 1'b0;
     end else if (!wb_fetch_fence.closed) begin
       fence_seen_q <= 1'b1;

@@ -426,7 +426,10 @@ module egb_frame_ctrl
 
   // frame start
   assign start_drain = snap_next.cfg.bypass || bypass_q;
-  assign drain_idle = (inflight_q == '0) && eng_fc_idle && out_fc_idle && fetch_fc_idle;
+  // a bypass run also waits for every earlier frame to be done, so that no write is
+  // outstanding when the fetch reads the first model frame after it unfenced
+  assign drain_idle = (inflight_q == '0) && eng_fc_idle && out_fc_idle && fetch_fc_idle &&
+      !frames_head_valid;
   assign start_ready = (!(start_drain || snap_next.invalidate) || (inflight_q == '0)) &&
       (!start_drain || (drain_idle && drain_idle_q));
 

@@ -126,9 +126,11 @@ The fetch remembers the sequence number of the frame it read before (frame
 n). It drives ``arvalid`` for a burst of frame n+1 only when one of these
 holds:
 
-#. frame n+1 is the first frame read since reset;
-#. the fence has shown ``closed`` low at least once since reset, and one of
-   the three rules below holds.
+#. frame n+1 is the first frame read since reset, or its ``seq`` is not one
+   more than that of frame n;
+#. the fence has shown ``closed`` low at least once since reset and since
+   the last frame of the first kind started reading, and one of the three
+   rules below holds.
 
 The rules that compare with frame n are:
 
@@ -143,11 +145,16 @@ The rules that compare with frame n are:
 previous model frame, or the previous frame was a bypass frame, so such a
 frame reads nothing before frame n closed.
 
-The rules assume that two consecutive model frames never carry the same
-sequence number. A bypass run whose length plus one is a multiple of 256
-breaks this, and the frame after the next one may then read early. The
-writeback itself tells frames apart by a toggle bit of its own, so only the
-fetch is exposed.
+A frame whose ``seq`` is not one more than that of frame n follows a run of
+bypass frames. The frame controller starts it only after every earlier frame
+is done, so no write is outstanding and it reads without the fence. The fence
+still shows the last model frame before the run, whose ``seq`` can be any
+distance from the new frame's, so the next frame trusts the fence only once
+the new frame's first B response has moved it. A run whose length is a
+multiple of 256 looks like no run at all. The new frame then waits for frame
+n to close, which it already has, and frame n is one behind it, so the
+comparison of the next frame is sound as well. The writeback tells frames
+apart by a toggle bit of its own and is not exposed.
 
 Frames and cuts
 ~~~~~~~~~~~~~~~
@@ -233,6 +240,15 @@ directed test of the DMA testbench.
    RTL, not by the model, whose fence starts out invalid. Test: frames with
    ``seq`` 0 and 1 straight after reset, with frame 0's B responses held
    back.
+#. A bypass run leaves the fence on the last model frame before it. Its
+   ``seq`` equals that of the first model frame after a run of 255 frames
+   and leads it by 127 after a run of 128, so the frame after that one read
+   before any of its predecessor's writes was answered. The first frame
+   after a run now starts with nothing outstanding and reads unfenced, and
+   the fetch trusts the fence again only once it has seen ``closed`` low.
+   This rule is not in the model, which leaves out bypass frames. Test:
+   model frames around bypass runs of 255, 128 and 256 frames, with the
+   first B of the frame after the run held back.
 
 Murphi model
 ~~~~~~~~~~~~

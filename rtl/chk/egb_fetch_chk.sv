@@ -14,6 +14,7 @@ module egb_fetch_chk
     input logic                              eng_fetch_cut,
     input logic                              start_held_q,
     input logic                              start_take,
+    input logic                              start_follows,
     input logic           [MODEL_ADDR_W-1:0] start_base_q,
     input logic           [      PAIR_W-1:0] start_pairs_q,
     input logic                              prev_valid_q,
@@ -117,6 +118,11 @@ module egb_fetch_chk
   // starts and delivery
   assert property (@(posedge clk) disable iff (!rst_n) fc_fetch_start |-> !start_held_q)
   else $error("second start while one is held");
+
+  // a frame after a bypass run reads unfenced, so every earlier write must have landed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take && !start_follows |-> wb_fetch_fence.closed && (outstanding == '0))
+  else $error("frame after a bypass run started with writes or reads outstanding");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_eng_valid && !fetch_eng_ready && !eng_fetch_cut |=>
