@@ -265,6 +265,13 @@ line ``y`` is initialized in frame ``f`` unless ``f`` does not invalidate and
 the last frame before ``f`` that reported line ``y``, at or after the last
 frame with ``invalidate``, reported it without error.
 
+A line report always comes from one of the last four frames started. A frame
+starts only while fewer than four frames wait for FRAME_DONE, and a model
+frame is done only after its last line report. The map compares the
+reporting frame's ``seq`` with that of the last frame with ``invalidate``
+for 64 frames after the invalidation, and then takes every report as current,
+which is safe because no report of an earlier frame can still arrive.
+
 Full bypass
 ~~~~~~~~~~~
 
@@ -272,8 +279,9 @@ In a bypass frame the controller applies the same line and frame rules and
 sends its pixels straight to the output stage. Neither AXI port is used, and
 the line map, the zone resets and the tracker are left alone. A bypass frame,
 and the first model frame after a run of bypass frames, wait before their
-first pixel until the engine and the output stage are empty. The first model
-frame after a bypass run invalidates the model.
+first pixel until the engine and the output stage are empty and FRAME_DONE
+has been raised for every earlier frame, so that no model write is
+outstanding. The first model frame after a bypass run invalidates the model.
 
 Output stream
 ~~~~~~~~~~~~~
