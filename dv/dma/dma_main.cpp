@@ -49,6 +49,7 @@ struct FrameSpec {
   int height = 32;
   uint64_t base = 0x100000;
   long cut_after = -1;  // records popped before the cut, -1 for a whole frame
+  int bypass_before = 0;  // bypass frames between this frame and the one before
 };
 
 struct CaseSpec {
@@ -77,6 +78,7 @@ struct Frame {
   int seq = 0;
   int parity = 0;
   bool geom_change = false;
+  bool invalidate = false;
   long records = 0;
   long per_line = 0;
   bool started = false;
@@ -215,6 +217,7 @@ class Bench {
   void monitor_fence();
   long acked_lines(const Frame& fr) const;
   bool closed(const Frame& fr) const;
+  bool all_closed() const;
   void do_reset(int cycles);
   bool finished() const;
   void final_checks();
@@ -404,12 +407,18 @@ void Bench::start_frame() {
   fr.spec = spec_.frames[next_spec_++];
   fr.uid = uid_next_++;
   int index = int(frames_.size());
-  fr.seq = (spec_.seq_first + index - epoch_first_) & 0xFF;
+  bool after_run = index > epoch_first_ && fr.spec.bypass_before > 0;
+  if (index == epoch_first_) {
+    fr.seq = spec_.seq_first & 0xFF;
+  } else {
+    fr.seq = (frames_.back().seq + 1 + fr.spec.bypass_before) & 0xFF;
+  }
   fr.parity = fr.seq & 1;
   fr.per_line = fr.spec.width / 2;
   fr.records = fr.per_line * fr.spec.height;
-  fr.geom_change = index == epoch_first_ || frames_.back().spec.base != fr.spec.base ||
+  fr.geom_change = index == epoch_first_ || after_run || frames_.back().spec.base != fr.spec.base ||
                    frames_.back().spec.width != fr.spec.width || frames_.back().spec.height != fr.spec.height;
+  fr.invalidate = index == epoch_first_ || after_run;
   fr.read_error.assign(fr.records, -1);
   fr.write_state.assign(fr.records, WriteState::none);
   fr.ack_cycle.assign(fr.records, 0);
@@ -417,7 +426,7 @@ void Bench::start_frame() {
   fr.started = true;
   fr.start_cycle = cycle_;
   fr.start_lead = std::uniform_int_distribution<int>(0, spec_.start_lead_max)(rng_);
-  bool prev_cut = index > epoch_first_ && frames_.back().cut;
+  bool prev_cut = index > epoch_first_ && frames_.back().cut && !after_run;
   frames_.push_back(fr);
   in_start_ = true;
   in_prev_cut_ = prev_cut;
@@ -439,7 +448,10 @@ void Bench::drive() {
   // frame controller
   in_start_ = false;
   in_prev_cut_ = false;
-  if (start_pending_ && cycle_ >= start_due_ && next_spec_ < spec_.frames.size()) {
+  // as the frame controller, a frame after a bypass run waits until every earlier frame is done
+  bool run_held = next_spec_ < spec_.frames.size() && spec_.frames[next_spec_].bypass_before > 0 &&
+                  !(all_closed() && top_->fetch_fc_idle);
+  if (start_pending_ && cycle_ >= start_due_ && next_spec_ < spec_.frames.size() && !run_held) {
     start_pending_ = false;
     start_frame();
   }
@@ -504,7 +516,7 @@ void Bench::drive() {
     top_->snap_height = fr.spec.height;
     top_->snap_base = fr.spec.base;
     top_->snap_seq = fr.seq;
-    top_->snap_invalidate = in_start_frame_ == epoch_first_;
+    top_->snap_invalidate = fr.invalidate;
     top_->snap_geom_change = fr.geom_change;
   }
   top_->eng_fetch_ready = in_ready_;
@@ -724,6 +736,13 @@ long Bench::acked_lines(const Frame& fr) const {
 }
 
 bool Bench::closed(const Frame& fr) const { return fr.end_sent && fr.acked == fr.sent; }
+
+bool Bench::all_closed() const {
+  for (size_t i = epoch_first_; i < frames_.size(); i++) {
+    if (!closed(frames_[i]) || !frames_[i].closed_seen) return false;
+  }
+  return wb_queue_.empty();
+}
 
 // the fence describes the oldest frame with writes outstanding
 void Bench::monitor_fence() {
@@ -1104,6 +1123,20 @@ std::vector<CaseSpec> function_cases() {
   append(c.frames, repeat(2, 64, 8, BASE_A));
   c.mem = memory(27, 10, 100, 10, 100, 0.1);
   v.push_back(c);
+
+  // a bypass run leaves the fence on the frame before it, with a sequence number
+  // that equals (255), leads (128) or trails by one (256) the frame after the run
+  for (int run : {255, 128, 256}) {
+    c = CaseSpec();
+    c.name = "rule11_bypass_run_" + std::to_string(run);
+    c.frames = repeat(1, 64, 8, BASE_A);
+    c.frames.push_back(FrameSpec{64, 8, BASE_A, -1, run});
+    append(c.frames, repeat(2, 64, 8, BASE_A));
+    c.mem = memory(35, 10, 30, 10, 30, 0.0);
+    c.mem.latency_rules.push_back(hold_write(bursts_for(BASE_A, 256), 4000));
+    c.gap_min = c.gap_max = 2;
+    v.push_back(c);
+  }
 
   c = CaseSpec();
   c.name = "rule9_short_blanking";
