@@ -6,7 +6,6 @@ module fetch_fv
     parameter int unsigned MIN_LINES = 2,
     parameter int unsigned MAX_LINES = 3,
     parameter int unsigned BASE_W = 14,
-    parameter int unsigned MAX_SEQ_STEP = 3,
     parameter int unsigned FRAME_MAX_WIDTH = MAX_WIDTH,
     parameter bit PROGRESS = 1'b0,
     parameter int unsigned PROGRESS_LIMIT = 60
@@ -50,7 +49,7 @@ module fetch_fv
   logic rlast;
   logic ar_fire;
   logic r_fire;
-  logic fence_seen_q;
+  logic cur_fenced_q;
   logic cur_valid_q;
   logic [MODEL_ADDR_W-1:0] cur_base_q;
   logic [PAIR_W-1:0] cur_pairs_q;
@@ -162,6 +161,7 @@ module fetch_fv
   logic started_q;
   logic [FRAME_SEQ_W-1:0] last_seq_q;
   logic [FRAME_SEQ_W-1:0] seq_step;
+  logic held_follows;
   logic [REC_CNT_W-1:0] start_total;
   logic cut_since_start_q;
   logic popped_since_cut_q;
@@ -169,6 +169,7 @@ module fetch_fv
 
   assign pop_fire = fetch_valid && eng_ready;
   assign seq_step = start_seq - last_seq_q;
+  assign held_follows = (held_seq_q == cur_seq_q + 1'b1);
 
   always_comb begin
     start_total = '0;
@@ -188,8 +189,6 @@ module fetch_fv
       assume ((start_height >= COORD_W'(MIN_LINES)) && (start_height <= COORD_W'(MAX_LINES)));
       assume (start_prev_cut || !cut_since_start_q);
       assume (started_q || !start_prev_cut);
-      // model frames count up, bypass frames between them skip numbers
-      assume (!started_q || ((seq_step != '0) && (seq_step <= FRAME_SEQ_W'(MAX_SEQ_STEP))));
     end
     if (cut) begin
       assume (popped_since_cut_q && !cut_since_start_q && !start);
@@ -241,6 +240,11 @@ module fetch_fv
 
   always_comb begin
     assume (fence_pos_now != fence_pos_e'(2'd3));
+    // Model frames count up by one. Any other step ends a bypass run, which
+    // starts only once the fetch is idle and every earlier frame has closed.
+    if (start && started_q && (seq_step != FRAME_SEQ_W'(1))) begin
+      assume (fetch_idle && (fence_pos_now == FENCE_CUR) && fence.closed);
+    end
     assume (fence_pos_now >= fence_pos_q);
     if (fence_pos_now == FENCE_CUR) begin
       assume (cur_valid_q && (fence.seq == cur_seq_q));
@@ -293,7 +297,6 @@ module fetch_fv
   logic [REC_CNT_W-1:0] want_total;
   logic [REC_CNT_W-1:0] want_first;
   logic want_prev_valid;
-  logic [FRAME_SEQ_W-1:0] want_prev_seq;
   logic want_geom;
   logic [MODEL_ADDR_W-1:0] want_addr;
   logic [REC_CNT_W-1:0] want_left;
@@ -301,7 +304,6 @@ module fetch_fv
   logic [REC_CNT_W-1:0] want_beats;
   logic [REC_CNT_W-1:0] want_last_rec;
   logic [REC_CNT_W-1:0] want_last_line;
-  logic [FRAME_SEQ_W-1:0] want_ahead;
   logic want_fence_ok;
 
   assign cur_active = cur_valid_q && (cur_next_q < cur_total_q) &&
@@ -314,16 +316,14 @@ module fetch_fv
       want_pairs = held_pairs_q;
       want_total = held_total_q;
       want_first = '0;
-      want_prev_valid = cur_valid_q;
-      want_prev_seq = cur_seq_q;
+      want_prev_valid = cur_valid_q && held_follows;
       want_geom = held_geom_q;
     end else begin
       want_base = cur_base_q;
       want_pairs = cur_pairs_q;
       want_total = cur_total_q;
       want_first = cur_next_q;
-      want_prev_valid = prev_valid_q;
-      want_prev_seq = prev_seq_q;
+      want_prev_valid = prev_valid_q && cur_fenced_q;
       want_geom = cur_geom_q;
     end
     want_addr = want_base + MODEL_ADDR_W'({want_first, 5'd0});
@@ -346,11 +346,9 @@ module fetch_fv
         want_last_line = REC_CNT_W'(line);
       end
     end
-    want_ahead = fence.seq - want_prev_seq;
-    want_fence_ok = !want_prev_valid || (fence_seen_q && (
-        ((want_ahead != '0) && !want_ahead[FRAME_SEQ_W-1]) ||
-        ((want_ahead == '0) && fence.closed) ||
-        ((want_ahead == '0) && !want_geom &&
+    // by the fence's position, so that no sequence number can alias
+    want_fence_ok = !want_prev_valid || (!ar_new_frame && (fence_pos_now == FENCE_CUR)) || (
+        (fence_pos_now == (ar_new_frame ? FENCE_CUR : FENCE_PREV)) && (fence.closed || (!want_geom &&
          (REC_CNT_W'(fence.lines_done) > want_last_line))));
   end
 
@@ -362,11 +360,8 @@ module fetch_fv
       cur_stopped_q <= 1'b0;
       cur_one_more_q <= 1'b0;
       prev_valid_q <= 1'b0;
-      fence_seen_q <= 1'b0;
+      cur_fenced_q <= 1'b0;
     end else begin
-      if (!fence.closed) begin
-        fence_seen_q <= 1'b1;
-      end
       if (start) begin
         held_valid_q <= 1'b1;
         held_prev_cut_q <= start_prev_cut;
@@ -375,6 +370,7 @@ module fetch_fv
         held_valid_q <= 1'b0;
         cur_valid_q <= 1'b1;
         prev_valid_q <= cur_valid_q;
+        cur_fenced_q <= held_follows;
         cur_stopped_q <= 1'b0;
         cur_one_more_q <= 1'b0;
       end else if (cut) begin
@@ -457,8 +453,11 @@ module fetch_fv
   // reachability
   always_comb begin
     if (rst_n) begin
-      cover_behind_open_fence : cover (ar_fire && want_prev_valid && (want_ahead == '0) &&
-          !fence.closed);
+      cover_behind_open_fence : cover (ar_fire && want_prev_valid &&
+          (fence_pos_now == (ar_new_frame ? FENCE_CUR : FENCE_PREV)) && !fence.closed);
+      // the frame after a run whose sequence number equals the one before the run
+      cover_after_alias : cover (ar_fire && ar_new_frame && cur_valid_q && !cur_fenced_q &&
+          held_follows && prev_valid_q && (cur_seq_q == prev_seq_q));
       cover_page_split : cover (ar_fire && (want_page_beats < want_left) &&
           (want_page_beats < REC_CNT_W'(BURST_MAX_BEATS)));
       cover_after_cut : cover (ar_fire && ar_new_frame && cur_stopped_q);

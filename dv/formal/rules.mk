@@ -2,7 +2,7 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof
-FORMAL_RUNS := line_map.prove regs.prove input_fifo.prove input_fifo.prove_wide fetch.bmc fetch.progress \
+FORMAL_RUNS := line_map.prove regs.prove input_fifo.prove input_fifo.prove_wide fetch.bmc fetch.short fetch.progress \
   fetch.cover writeback.bmc writeback.cover
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
