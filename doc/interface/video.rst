@@ -64,14 +64,14 @@ frame, the input never overflows when
   O = max(E + 67, R - 39)
 
 ``E`` is the number of cycles from the engine taking an odd pixel to its
-tracker sample (11, see Processing, issue and latency). ``R`` is the largest
-read latency in clocks, from the handshake of a burst on AR to its first beat
-on R. The first term is the wait of the next frame's first pixel for the
-tracker's end-of-frame sequence, which runs its divide when the majority
-test passes. The second is the first read of the next frame, which the
-frame controller issues 56 pixels before the engine finishes the previous
-frame. A deeper engine pipeline raises ``E``, and with it ``O``, by the
-number of stages it adds before the tracker sample.
+tracker sample (see Processing, issue and latency), 12 in this release.
+``R`` is the largest read latency in clocks, from the handshake of a burst on
+AR to its first beat on R. The first term is the wait of the next frame's
+first pixel for the tracker's end-of-frame sequence, which runs its divide
+when the majority test passes. The second is the first read of the next
+frame, which the frame controller issues 56 pixels before the engine finishes
+the previous frame. A deeper engine pipeline raises ``E``, and with it ``O``,
+by the number of stages it adds before the tracker sample.
 
 The statement holds for every frame size from 64x32 to 3840x2160 under these
 conditions:
@@ -89,7 +89,7 @@ conditions:
   response arrives within 1,000 clocks of its burst's last W beat.
 * ``m_axis_video_tready`` is high.
 
-.. list-table:: Minimum blanking at R of at most 117 clocks (O = 78)
+.. list-table:: Minimum blanking at E = 12 and R of at most 118 clocks (O = 79)
    :header-rows: 1
 
    * - Frame
