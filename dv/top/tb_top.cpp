@@ -163,6 +163,7 @@ class Bench {
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
+    model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
     if (test.has("mask_fg")) hook_mask();
@@ -264,6 +265,7 @@ class Bench {
     if (!in_reset_) service_irq();
     model_.advance();
     compare_output();
+    track_frame_done();
     if (cycle_ >= max_cycles_ && !timed_out_) {
       timed_out_ = true;
       fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
@@ -532,6 +534,10 @@ class Bench {
         }
       }
       note_output(seen, expected);
+      if (seen.user) {
+        backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
+                           static_cast<int64_t>(output_beats_));
+      }
       output_beats_++;
       observed_.pop_front();
       model_.out.pop_front();
@@ -546,7 +552,10 @@ class Bench {
     }
     if (status & 2) {
       dones_seen_++;
-      gain_due_.push_back({cycle_ + 300, epoch_first_ + dones_seen_ - 1});
+      // after a merged status bit the gain belongs to the last frame done
+      uint64_t frame = epoch_first_ + dones_seen_ - 1;
+      if (done_next_ > frame + 1) frame = done_next_ - 1;
+      gain_due_.push_back({cycle_ + 300, frame});
     }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
@@ -554,6 +563,31 @@ class Bench {
       irq_busy_ = false;
     }
   }
+
+  // FRAME_DONE has no counter, so two frames that end within a few clocks of
+  // each other set IRQ_STATUS once. The harness notes when the model has each
+  // frame done and allows one lost count per such pair.
+  void track_frame_done() {
+    if (!compare_) return;
+    while (done_next_ < retired_next_ &&
+           (model_.out.empty() || model_.out.front().frame > done_next_)) {
+      done_cycles_.push_back(cycle_);
+      done_next_++;
+    }
+  }
+
+  uint64_t merged_dones() const {
+    uint64_t merged = 0;
+    for (size_t index = 1; index < done_cycles_.size(); index++) {
+      if (done_cycles_[index] - done_cycles_[index - 1] <= kDoneMergeClocks) merged++;
+    }
+    return merged;
+  }
+
+  static constexpr uint64_t kDoneMergeClocks = 32;
+  uint64_t retired_next_ = 0;
+  uint64_t done_next_ = 0;
+  std::vector<uint64_t> done_cycles_;
 
   // chroma drift from the stored records
 
@@ -883,6 +917,9 @@ class Bench {
   uint64_t port_write_errors_ = 0;
   uint64_t init_errors_ = 0;
 
+  // input beats inside the block when each output frame starts
+  std::vector<int64_t> backlog_;
+
   // reset
 
   void apply_reset(uint32_t cycles) {
@@ -906,6 +943,8 @@ class Bench {
     epoch_first_ = model_.first_frame_of_epoch();
     ended_at_epoch_ = model_.frames_ended();
     starts_seen_ = dones_seen_ = 0;
+    retired_next_ = done_next_ = epoch_first_;
+    done_cycles_.clear();
     commits_taken_ = 0;
     commits_unseen_ = 0;
     read_frames_ = 0;
@@ -923,6 +962,7 @@ class Bench {
   bool drain();
   void final_checks();
   void check_registers();
+  void check_backlog();
 
   static void range(std::map<std::string, std::string>& settings, const std::string& key,
                     uint32_t& low, uint32_t& high, uint32_t low_default,
@@ -1179,11 +1219,18 @@ bool Bench::drain() {
     if (compare) {
       done = done && !model_.beats_pending() && model_.out.empty() &&
              observed_.empty() && !model_.writes_pending() &&
-             dones_seen_ == model_.frames_ended() - ended_at_epoch_;
+             dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
     }
     return done;
   };
-  if (!wait_for(quiet, max_cycles_, "the block to drain")) return false;
+  if (!wait_for(quiet, max_cycles_, "the block to drain")) {
+    std::printf("  not drained: video %d memory %d apb %d irq %d, model beats %d out %zu seen %zu"
+                " writes %d, FRAME_DONE %" PRIu64 " of %" PRIu64 "\n",
+                !video_->idle(), !mem_->idle(), apb_->busy(), irq_busy_,
+                model_.beats_pending(), model_.out.size(), observed_.size(),
+                model_.writes_pending(), dones_seen_, model_.frames_ended() - ended_at_epoch_);
+    return false;
+  }
   uint64_t beats = sink_->beats;
   for (int index = 0; index < 2000; index++) tick();
   if (sink_->beats != beats) fail("output beats after the last frame");
@@ -1224,6 +1271,17 @@ void Bench::final_checks() {
          std::to_string(commits_taken_));
   }
   if (compare) {
+    uint64_t ended = model_.frames_ended() - ended_at_epoch_;
+    uint64_t merged = merged_dones();
+    if (merged) {
+      std::printf("  FRAME_DONE seen %" PRIu64 " times for %" PRIu64 " frames, %" PRIu64
+                  " frames done within %" PRIu64 " clocks of the one before\n",
+                  dones_seen_, ended, merged, kDoneMergeClocks);
+    }
+    if (dones_seen_ > ended || dones_seen_ + merged < ended) {
+      fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times, model " +
+           std::to_string(ended) + " frames");
+    }
     uint64_t started = model_.frames_started() - epoch_first_;
     if (starts_seen_ != started) {
       fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " + std::to_string(started));
@@ -1319,9 +1377,28 @@ void Bench::final_checks() {
               mem_->counters().aw_bursts, mem_->counters().wr_outstanding_max);
   std::printf("  longest output line %" PRIu64 " clocks, line ends every %.1f clocks on average\n",
               longest, intervals ? static_cast<double>(interval_sum) / intervals : 0.0);
+  check_backlog();
   uint64_t span_limit = static_cast<uint64_t>(test_.number("max_line_span", 0));
   if (span_limit && longest > span_limit) {
     fail("an output line took more than " + std::to_string(span_limit) + " clocks");
+  }
+}
+
+// the block must not fall further behind the input from frame to frame; frame
+// 0 is left out because it follows reset
+void Bench::check_backlog() {
+  if (!test_.has("max_backlog_growth")) return;
+  if (backlog_.size() < 3) {
+    fail("too few frames for the backlog check");
+    return;
+  }
+  int64_t first = backlog_[1];
+  int64_t highest = *std::max_element(backlog_.begin() + 1, backlog_.end());
+  std::printf("  beats inside the block at an output start of frame: frame 1 %" PRId64
+              ", last %" PRId64 ", highest %" PRId64 "\n",
+              first, backlog_.back(), highest);
+  if (highest - first > test_.number("max_backlog_growth")) {
+    fail("the block fell behind the input by " + std::to_string(highest - first) + " beats");
   }
 }
 
