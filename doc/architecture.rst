@@ -189,7 +189,10 @@ Pipelines and latencies
      - As built
    * - input beat to engine
      - about six clocks through the input FIFO when it is empty. A start of
-       frame costs about four clocks for the commit and the snapshot
+       frame costs about four clocks for the commit and the snapshot. The
+       controller runs up to 56 beats ahead of the engine through its zone
+       lookup and output queue, so the next frame's commit and first read
+       overlap the end of the previous frame
    * - engine
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on
@@ -251,6 +254,10 @@ watermark for the previous frame, or waits for that frame to close when the
 base, width or height changed or the previous frame followed a bypass run.
 It ignores the fence until it has once seen ``closed`` low after reset,
 because the fence's reset value would otherwise look like a closed frame 0.
+The first model frame after a bypass run is treated the same way. The frame
+controller starts it only when every earlier frame is done, it reads without
+the fence, and the next frame waits until the fence has left the frame before
+the run, whose sequence number can alias with the new ones.
 The ordering rules and the protocol model that checked them are in the
 interface specification (Model memory traffic).
 

@@ -40,12 +40,17 @@ Harness settings
    * - ``egb_fetch``
      - ``MAX_WIDTH`` 128, ``FETCH_OUTSTANDING`` 2. Widths 64 to 128, heights
        2 and 3, any base below 16 KB. One start is held at a time and a frame
-       has read before the next start. Sequence numbers step by 1 to 3. A cut
-       follows at least one record taken by the engine. R returns the beats of
-       each burst in order, with any gaps. The fence shows a frame that has
-       begun reading, moves only to newer frames, and within one frame only
-       counts lines up and closes once. The progress run takes one frame of
-       64 by 1 with a memory and engine that never wait.
+       has read before the next start. Sequence numbers step by one, or by
+       any other amount (a bypass run, 0 included) when the fetch is idle and
+       the fence shows the last frame read as closed. A cut follows at least
+       one record taken by the engine. R returns the beats of each burst in
+       order, with any gaps. The fence shows a frame that has begun reading,
+       moves only to newer frames, and within one frame only counts lines up
+       and closes once. The reference judges the fence by which frame it
+       shows, not by its sequence number, so it cannot alias. The short run
+       takes frames of 64 by 1, so that three frames fit in its depth, and
+       the progress run one such frame with a memory and engine that never
+       wait.
    * - ``egb_writeback``
      - ``WB_CREDITS`` 124. Frames of 3 pairs by 2 lines, any base below
        16 KB, any sequence number differing from the last. The engine sends a
@@ -137,7 +142,14 @@ Results
      - smtbmc bitwuzla
      - 30 cycles
      - pass
-     - sequence numbers that wrap onto each other
+     - a third frame is not reached
+   * - The same, for frames of 64 by 1, so that the frame after one whose
+       sequence number equals or leads its predecessor's is reached
+     - fetch
+     - smtbmc bitwuzla
+     - 36 cycles
+     - pass
+     - frames of more than one burst
    * - With ``arready`` and ``fetch_eng_ready`` high, every R beat returned
        as soon as it is owed and no cut, a 64 by 1 frame started after reset
        is read and delivered, and the fetch is idle, within 56 cycles
@@ -175,7 +187,8 @@ Results
 The cover runs (``fetch.cover``, depth 40, and ``writeback.cover``, depth 16)
 show that the depths reach the behaviour the properties are about: a read of
 frame n+1 behind an open fence, a burst split at a 4 KB page, a read after a
-cut, a 16-beat read burst, a line report of line 1, a frame that closes before
+cut, a 16-beat read burst, the first read of the frame after one that repeats
+its predecessor's sequence number, a line report of line 1, a frame that closes before
 the next frame's first write, and a write burst split at a page.
 
 Fault checks
@@ -233,6 +246,9 @@ Each fault below is planted in a copy of its unit under the build folder, and
    * - fence opens closed
      - a new fence frame starts with ``closed`` set
      - fence closes only once its writes are acknowledged
+   * - fence trusted across a bypass run
+     - the start after a run leaves the fence trusted
+     - fence rules (short run)
 
 The saturation of the error counters is proved, but no planted fault shows
 that the proof would catch a wrap, because a counterexample needs 65,535
@@ -242,7 +258,8 @@ Limits
 ------
 
 The fetch and writeback proofs are bounded, so they say nothing about states
-first reached after 30 (fetch) or 16 (writeback) cycles, such as frames past
+first reached after 30 (fetch, 36 for one-line frames) or 16 (writeback)
+cycles, such as frames past
 the second or third, a full write queue or the 16th outstanding write. The
 harnesses use widths and heights far below the specification's minimum of 64
 by 32 (the writeback runs 6-record frames), so lines of 32 or more pairs are

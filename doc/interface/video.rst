@@ -76,11 +76,11 @@ by the number of stages it adds before the tracker sample.
 The statement holds for every frame size from 64x32 to 3840x2160 under these
 conditions:
 
-* Every frame is a model frame that is not cut and does not invalidate the
-  model. A frame with ``invalidate``, a bypass frame and the first model frame
-  after it wait for the pipeline to drain, and a cut frame adds the
-  completion of its last output line. These frames cost more than ``O`` and
-  are not covered.
+* Every frame is a model frame that is not cut and, other than the first
+  frame after reset, does not invalidate the model. A later frame with
+  ``invalidate``, a bypass frame and the first model frame after it wait for
+  the pipeline to drain, and a cut frame adds the completion of its last
+  output line. These frames cost more than ``O`` and are not covered.
 * ``R`` is at most 480 clocks, the largest latency at which the fetch keeps
   up with a line of 3840 pixels without blanking at ``FETCH_OUTSTANDING`` 8.
   ``m_axi_model_arready`` may be low only while the latency stays within
