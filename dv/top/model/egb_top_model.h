@@ -48,6 +48,11 @@ class TopModel {
   // a frame whose output was produced and whose writes were all answered
   std::function<void(uint64_t frame)> on_retire;
 
+  // mask chain hooks: a frame taken by the controller, and the engine's end
+  // of a model frame with the number of pixels it produced
+  std::function<void(uint64_t frame, const FrameConfig& cfg)> on_frame_start;
+  std::function<void(uint64_t frame, bool cut, uint64_t pixels)> on_engine_end;
+
   TopModel();
 
   // rst_n; frames in flight are dropped and the memory image is kept
