@@ -61,7 +61,7 @@ frame, the input never overflows when
 ::
 
   h * H + v * (W + h) >= O
-  O = max(E + 67, R - 39)
+  O = max(E + 67, R - 39, C)
 
 ``E`` is the number of cycles from the engine taking an odd pixel to its
 tracker sample (see Processing, issue and latency), 12 in this release.
@@ -71,7 +71,14 @@ first pixel for the tracker's end-of-frame sequence, which runs its divide
 when the majority test passes. The second is the first read of the next
 frame, which the frame controller issues 56 pixels before the engine finishes
 the previous frame. A deeper engine pipeline raises ``E``, and with it ``O``,
-by the number of stages it adds before the tracker sample.
+by the number of stages it adds before the tracker sample. ``C`` is the time
+for which the post-engine chain holds the first pixel of a frame while it
+finishes the previous one (see Post-engine chain, end of frame and
+blanking), at most ``r * W + 400`` clocks for the morphology, with ``r`` 1
+for the 3x3 and 2 for the 5x5 square. That bound is loose for narrow frames.
+With the 3x3 morphology, 64x32 frames at ``h`` = 3 keep the FIFO level
+(``make test-top``), and 3840x32 frames overflow without vertical blanking
+and keep it level with one line (``make test-stress``).
 
 The statement holds for every frame size from 64x32 to 3840x2160 under these
 conditions:
@@ -89,24 +96,24 @@ conditions:
   response arrives within 1,000 clocks of its burst's last W beat.
 * ``m_axis_video_tready`` is high.
 
-.. list-table:: Minimum blanking at E = 12 and R of at most 118 clocks (O = 79)
+.. list-table:: Minimum blanking at E = 12, R of at most 118 clocks and the 3x3 morphology
    :header-rows: 1
 
    * - Frame
      - ``h`` with ``v`` = 0
      - ``v`` with ``h`` = 0
-   * - 64x32
+   * - 64x32, measured
      - 3
      - 2
-   * - 3840x32
+   * - 3840x32, measured
+     -
+     - 1
+   * - 1920x1080, by the bound on ``C``
      - 3
-     - 1
-   * - 1920x1080
-     - 1
-     - 1
-   * - 3840x2160
-     - 1
-     - 1
+     - 2
+   * - 3840x2160, by the bound on ``C``
+     - 2
+     - 2
 
 Lines and frames
 ~~~~~~~~~~~~~~~~
