@@ -610,7 +610,7 @@ class Bench {
       uint64_t frame = epoch_first_ + dones_seen_ - 1;
       if (done_next_ > frame + 1) frame = done_next_ - 1;
       gain_due_.push_back({cycle_ + 300, frame});
-      if (mask_check_) mask_check_->frame_done(frame, cycle_);
+      if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
     }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
