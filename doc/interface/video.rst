@@ -61,26 +61,33 @@ frame, the input never overflows when
 ::
 
   h * H + v * (W + h) >= O
-  O = max(E + 67, R - 39)
+  O = max(E + 67, R - 39, C)
 
 ``E`` is the number of cycles from the engine taking an odd pixel to its
-tracker sample (11, see Processing, issue and latency). ``R`` is the largest
-read latency in clocks, from the handshake of a burst on AR to its first beat
-on R. The first term is the wait of the next frame's first pixel for the
-tracker's end-of-frame sequence, which runs its divide when the majority
-test passes. The second is the first read of the next frame, which the
-frame controller issues 56 pixels before the engine finishes the previous
-frame. A deeper engine pipeline raises ``E``, and with it ``O``, by the
-number of stages it adds before the tracker sample.
+tracker sample (see Processing, issue and latency), 12 in this release.
+``R`` is the largest read latency in clocks, from the handshake of a burst on
+AR to its first beat on R. The first term is the wait of the next frame's
+first pixel for the tracker's end-of-frame sequence, which runs its divide
+when the majority test passes. The second is the first read of the next
+frame, which the frame controller issues 56 pixels before the engine finishes
+the previous frame. A deeper engine pipeline raises ``E``, and with it ``O``,
+by the number of stages it adds before the tracker sample. ``C`` is the time
+for which the post-engine chain holds the first pixel of a frame while it
+finishes the previous one (see Post-engine chain, end of frame and
+blanking), at most ``r * W + 400`` clocks for the morphology, with ``r`` 1
+for the 3x3 and 2 for the 5x5 square. That bound is loose for narrow frames.
+With the 3x3 morphology, 64x32 frames at ``h`` = 3 keep the FIFO level
+(``make test-top``), and 3840x32 frames overflow without vertical blanking
+and keep it level with one line (``make test-stress``).
 
 The statement holds for every frame size from 64x32 to 3840x2160 under these
 conditions:
 
-* Every frame is a model frame that is not cut and does not invalidate the
-  model. A frame with ``invalidate``, a bypass frame and the first model frame
-  after it wait for the pipeline to drain, and a cut frame adds the
-  completion of its last output line. These frames cost more than ``O`` and
-  are not covered.
+* Every frame is a model frame that is not cut and, other than the first
+  frame after reset, does not invalidate the model. A later frame with
+  ``invalidate``, a bypass frame and the first model frame after it wait for
+  the pipeline to drain, and a cut frame adds the completion of its last
+  output line. These frames cost more than ``O`` and are not covered.
 * ``R`` is at most 480 clocks, the largest latency at which the fetch keeps
   up with a line of 3840 pixels without blanking at ``FETCH_OUTSTANDING`` 8.
   ``m_axi_model_arready`` may be low only while the latency stays within
@@ -89,24 +96,24 @@ conditions:
   response arrives within 1,000 clocks of its burst's last W beat.
 * ``m_axis_video_tready`` is high.
 
-.. list-table:: Minimum blanking at R of at most 117 clocks (O = 78)
+.. list-table:: Minimum blanking at E = 12, R of at most 118 clocks and the 3x3 morphology
    :header-rows: 1
 
    * - Frame
      - ``h`` with ``v`` = 0
      - ``v`` with ``h`` = 0
-   * - 64x32
+   * - 64x32, measured
      - 3
      - 2
-   * - 3840x32
+   * - 3840x32, measured
+     -
+     - 1
+   * - 1920x1080, by the bound on ``C``
      - 3
-     - 1
-   * - 1920x1080
-     - 1
-     - 1
-   * - 3840x2160
-     - 1
-     - 1
+     - 2
+   * - 3840x2160, by the bound on ``C``
+     - 2
+     - 2
 
 Lines and frames
 ~~~~~~~~~~~~~~~~
@@ -265,6 +272,13 @@ line ``y`` is initialized in frame ``f`` unless ``f`` does not invalidate and
 the last frame before ``f`` that reported line ``y``, at or after the last
 frame with ``invalidate``, reported it without error.
 
+A line report always comes from one of the last four frames started. A frame
+starts only while fewer than four frames wait for FRAME_DONE, and a model
+frame is done only after its last line report. The map compares the
+reporting frame's ``seq`` with that of the last frame with ``invalidate``
+for 64 frames after the invalidation, and then takes every report as current,
+which is safe because no report of an earlier frame can still arrive.
+
 Full bypass
 ~~~~~~~~~~~
 
@@ -272,8 +286,9 @@ In a bypass frame the controller applies the same line and frame rules and
 sends its pixels straight to the output stage. Neither AXI port is used, and
 the line map, the zone resets and the tracker are left alone. A bypass frame,
 and the first model frame after a run of bypass frames, wait before their
-first pixel until the engine and the output stage are empty. The first model
-frame after a bypass run invalidates the model.
+first pixel until the engine and the output stage are empty and FRAME_DONE
+has been raised for every earlier frame, so that no model write is
+outstanding. The first model frame after a bypass run invalidates the model.
 
 Output stream
 ~~~~~~~~~~~~~

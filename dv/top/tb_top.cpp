@@ -606,7 +606,10 @@ class Bench {
     }
     if (status & 2) {
       dones_seen_++;
-      gain_due_.push_back({cycle_ + 300, epoch_first_ + dones_seen_ - 1});
+      // after a merged status bit the gain belongs to the last frame done
+      uint64_t frame = epoch_first_ + dones_seen_ - 1;
+      if (done_next_ > frame + 1) frame = done_next_ - 1;
+      gain_due_.push_back({cycle_ + 300, frame});
       if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
     }
     if (mine) {
