@@ -218,9 +218,17 @@ module egb_engine_chk
       fc_eng_valid && !fc_eng_pix.cut |-> (fc_eng_pix.x[0] == hold_valid_q))
   else $error("pixel out of pair order from the frame controller");
 
+  // the line map is read as the pixel is taken, so init alone may change while it waits
+  egb_pix_t fc_pix_stable;
+
+  always_comb begin
+    fc_pix_stable = fc_eng_pix;
+    fc_pix_stable.init = 1'b0;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && $stable(
-      fc_eng_pix
+      fc_pix_stable
   ))
   else $error("frame controller beat changed before it was taken");
 
