@@ -225,8 +225,12 @@ that test is not yet written or does not yet pass.
        and the specification states the minimum horizontal and vertical
        blanking for every frame size (`Video streams and frames`, minimum
        blanking).
-     - ``make test-top``: the cases at the minimum blanking;
-       ``make test-stress`` at 3840 width
+     - ``make test-top``: ``top_blank_min_64x32`` (300 frames);
+       ``make test-stress``: ``stress_blank_min_64x32_vblank`` and
+       ``stress_blank_min_3840x32_vblank``. At 3840 width with 3 clocks of
+       horizontal and no vertical blanking the input overflows
+       (``top_blank_min_3840x32``, listed as failing), below the minimum
+       once the mask chain holds the next frame
    * - N11
      - A top-level run from random start state seed 9. The reset
        synchronizer starts at 0, so the internal reset is low from time 0
@@ -259,3 +263,23 @@ that test is not yet written or does not yet pass.
      - ``make test-morph`` (lone markers); ``make test-top``:
        ``top_mask_cuts``, ``top_mask_cut_runs``, ``top_reset_mid``,
        ``top_mask_reset_mid``, ``top_cut_stress``
+   * - N14
+     - A frame that invalidates the model is cut after line 0 and its writes
+       are answered late. The first pixel of the next frame waits at the
+       engine, the line map changes, and the pixel's ``init`` flag changes
+       while it waits, which the engine's checker took for a broken
+       handshake.
+     - low
+     - The specification states that the map is read as the engine takes
+       the pixel, so ``init`` alone may change while a pixel waits. Both
+       checkers exempt it.
+     - ``make test-top``: ``top_cut_invalidate``
+   * - N15
+     - Any bypass run of 128 to 255 frames modulo 256, not only a run one
+       short of a multiple of 256, lets the second model frame after the
+       run read before the first one's writes are answered.
+     - high
+     - As N9: the first frame after a bypass run waits for every earlier
+       frame's FRAME_DONE and is read without the fence.
+     - ``make test-top``: ``top_seq_alias_128``; ``make test-dma``
+       (runs of 255, 128 and 256 frames)
