@@ -19,7 +19,7 @@ There are no clock-domain crossings.
            |                                  |    |     | fence
            |                      m_axi_model AR/R -> fetch
            |
-           | zone counts     engine results -> chain entry -> morph -> stats -> m_axi_mask AW/W/B
+           | zone counts     engine results -> chain entry -> shadow -> morph -> stats -> m_axi_mask AW/W/B
            +-------------------------------------------------------------+
 
 Units
@@ -68,6 +68,10 @@ Units
      - chain entry
      - second FIFO of ``OUT_CREDITS`` results toward the mask chain, class
        conversion, engine credit once both FIFOs freed an entry
+   * - ``egb_shadow``
+     - shadow classifier
+     - shadow class of foreground pixels from the luma ratio and chroma
+       against the background means
    * - ``egb_morph``
      - mask morphology
      - opening and closing of the mask, 3x3 or 5x5
@@ -100,11 +104,11 @@ snapshot of a parity into its own slot when it issues the first pixel of that
 frame, and it never issues a start of frame of parity ``p`` while a beat of
 parity ``p`` is still in its pipeline. The writeback and the tracker copy the
 engine's slot (``eng_snap``) when they take the first record or sample of a
-frame. The morphology and the statistics copy the engine's slot when they
-take the first beat of a frame. Because they can lag the engine by more than a
-frame when frames are short, the engine's input holds the first pixel of a
-frame while two frames have entered the engine whose first beat the
-statistics unit has not taken (``egb_stats_gate``).
+frame. The shadow classifier, the morphology and the statistics copy the
+engine's slot when they take the first beat of a frame. Because they can lag
+the engine by more than a frame when frames are short, the engine's input
+holds the first pixel of a frame while two frames have entered the engine
+whose first beat the statistics unit has not taken (``egb_stats_gate``).
 
 The snapshot carries the frame sequence number (``seq``, 8 bits, incremented
 per frame), ``invalidate`` (every line of the map was set at this commit) and
@@ -173,12 +177,10 @@ Mask chain
 ``egb_stats_fork`` pushes every result that enters the output stage into its
 own FIFO, keeping the fields that the shadow classifier reads, and returns
 ``out_eng_credit`` to the engine once both FIFOs freed the entry.
-``fork_shadow_valid``, ``shadow_fork_ready`` and ``fork_shadow_result`` are
-meant for the shadow classifier, which is not connected yet. The top level
-turns the beats into ``egb_class_t`` for the morphology
-(``shadow_morph_valid``, ``morph_shadow_ready``, ``shadow_morph_pix``) with
-``fg`` cleared on padding and ``shadow`` zero. The morphology's
-``morph_stats_valid``,
+``fork_shadow_valid``, ``shadow_fork_ready`` and ``fork_shadow_result`` feed
+the shadow classifier, whose ``egb_class_t`` beats feed the morphology
+(``shadow_morph_valid``, ``morph_shadow_ready``, ``shadow_morph_pix``). The
+morphology's ``morph_stats_valid``,
 ``stats_morph_ready`` and ``morph_stats_pix`` (``egb_mask_pix_t``) feed the
 statistics. The writeback's ``wb_fc_closed`` pulse passes through the
 statistics unit, which forwards it to the frame controller once the same
@@ -233,7 +235,10 @@ Pipelines and latencies
      - As built
    * - input beat to engine
      - about six clocks through the input FIFO when it is empty. A start of
-       frame costs about four clocks for the commit and the snapshot
+       frame costs about four clocks for the commit and the snapshot. The
+       controller runs up to 56 beats ahead of the engine through its zone
+       lookup and output queue, so the next frame's commit and first read
+       overlap the end of the previous frame
    * - engine
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on
@@ -299,6 +304,10 @@ watermark for the previous frame, or waits for that frame to close when the
 base, width or height changed or the previous frame followed a bypass run.
 It ignores the fence until it has once seen ``closed`` low after reset,
 because the fence's reset value would otherwise look like a closed frame 0.
+The first model frame after a bypass run is treated the same way. The frame
+controller starts it only when every earlier frame is done, it reads without
+the fence, and the next frame waits until the fence has left the frame before
+the run, whose sequence number can alias with the new ones.
 The ordering rules and the protocol model that checked them are in the
 interface specification (Model memory traffic).
 

@@ -41,7 +41,10 @@ module egb_frame_ctrl
 
   localparam int unsigned FIFO_DEPTH = 4096;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned PIPE_DEPTH = 8;
+  // The queue lets the controller run this many beats ahead of the engine, so a
+  // start of frame is committed, and its first read issued, that much earlier.
+  // 56 beats is the deepest queue that stays below the size that needs a RAM.
+  localparam int unsigned PIPE_DEPTH = 56;
   localparam int unsigned PIPE_COUNT_W = $clog2(PIPE_DEPTH + 1);
   localparam int unsigned FRAMES = 4;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
@@ -423,7 +426,10 @@ module egb_frame_ctrl
 
   // frame start
   assign start_drain = snap_next.cfg.bypass || bypass_q;
-  assign drain_idle = (inflight_q == '0) && eng_fc_idle && out_fc_idle && fetch_fc_idle;
+  // a bypass run also waits for every earlier frame to be done, so that no write is
+  // outstanding when the fetch reads the first model frame after it unfenced
+  assign drain_idle = (inflight_q == '0) && eng_fc_idle && out_fc_idle && fetch_fc_idle &&
+      !frames_head_valid;
   assign start_ready = (!(start_drain || snap_next.invalidate) || (inflight_q == '0)) &&
       (!start_drain || (drain_idle && drain_idle_q));
 

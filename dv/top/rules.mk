@@ -69,7 +69,7 @@ $(eval $(call TOP_SCENE,color_switch_64x32,color_switch,--width 64 --height 32 -
 $(eval $(call TOP_SCENE,color_light_up_64x32,color_lighting,--width 64 --height 32 --frames 10 \
   --noise 0.5 --chroma-noise 0.5 --step 6:1.3 --seed 14))
 
-.PHONY: test-top test-stress accuracy top-scenes top-coverage
+.PHONY: test-top test-stress accuracy top-scenes top-coverage top-seeds
 top-scenes: $(TOP_SCENE_FILES)
 
 test-top: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
@@ -94,6 +94,15 @@ top-coverage: $(TOP_BUILD)/cov/Vegb_top $(TOP_SCENE_FILES)
 	  --logs $(TOP_BUILD)/cov/logs $(TOP_CASES)
 	verilator_coverage --write-info $(TOP_BUILD)/cov/top.info \
 	  $(TOP_BUILD)/cov/logs/*.dat
+
+# every top-level case over many random start seeds, outside CI
+TOP_SEEDS ?= 1-24
+TOP_SEED_JOBS ?= 4
+top-seeds: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	python3 dv/top/seed_sweep.py --harness $(TOP_BUILD)/sim/Vegb_top \
+	  --scenes $(TOP_SCENES) --known dv/top/KNOWN_FAILING \
+	  --logs $(TOP_BUILD)/seeds --seeds $(TOP_SEEDS) --jobs $(TOP_SEED_JOBS) \
+	  $(TOP_CASES)
 
 TEST_TARGETS += test-top
 

@@ -45,6 +45,9 @@ class TopModel {
                      uint32_t gain)>
       on_pair;
 
+  // a frame whose output was produced and whose writes were all answered
+  std::function<void(uint64_t frame)> on_retire;
+
   // mask chain hooks: a frame taken by the controller, and the engine's end
   // of a model frame with the number of pixels it produced
   std::function<void(uint64_t frame, const FrameConfig& cfg)> on_frame_start;
