@@ -314,7 +314,9 @@ open belongs to a later frame than the last one that entered the unit,
 whether that frame ended with ``eof`` or with its own marker. When the marker
 is taken, ``eng_snap[parity]`` holds its frame's snapshot, whose ``seq``
 differs from that of the frame that entered last unless the two frames are a
-multiple of 256 frames apart. The next beat after the marker is the ``sof``
+multiple of 256 frames apart. Only a bypass run can put that many frames
+between two frames that reach the unit, and the first model frame after a
+bypass run has ``invalidate`` set. The next beat after the marker is the ``sof``
 pixel of a later frame or the marker of another frame with no pixel.
 
 End of frame and blanking

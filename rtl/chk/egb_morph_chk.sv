@@ -152,11 +152,12 @@ module egb_morph_chk
       (cls_morph_pix.line == frame_q[frame_tail_q-1'b1].height - 1'b1))))
   else $error("input line or frame length differs from the snapshot");
 
-  // the sequence number wraps, so a frame 256 frames after the previous one, with only bypass
-  // frames between them, would be taken for the same frame here
+  // the sequence number only wraps onto the last frame across a bypass run, and the first model
+  // frame after a bypass run invalidates the model, so such a frame is left out here
   assert property (@(posedge clk) disable iff (!rst_n)
       in_frame_enter && cls_morph_pix.cut |->
-      !in_seen_q || (eng_snap[cls_morph_pix.parity].seq != in_seq_q))
+      !in_seen_q || (eng_snap[cls_morph_pix.parity].seq != in_seq_q) ||
+      eng_snap[cls_morph_pix.parity].invalidate)
   else $error("cut marker for a frame that has already entered");
 
   // output pixel counts per line and frame
