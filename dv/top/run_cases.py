@@ -2,6 +2,7 @@
 """Runs top-level cases through the harness and sums up the results."""
 
 import argparse
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -30,6 +31,8 @@ def main():
     args.add_argument("--logs", required=True)
     args.add_argument("--known", default="")
     args.add_argument("--timeout", type=int, default=600)
+    args.add_argument("--jobs", type=int, default=int(os.environ.get("CASE_JOBS", "4")),
+                      help="cases run at once (CASE_JOBS, 4 by default)")
     args.add_argument("--coverage", action="store_true",
                       help="write coverage data beside each log")
     args.add_argument("--mask-dump", action="store_true",
@@ -39,7 +42,8 @@ def main():
     known = known_failing(opts.known) if opts.known else {}
     os.makedirs(opts.logs, exist_ok=True)
     passed, failed, expected = [], [], []
-    for case in opts.cases:
+
+    def run(case):
         name = os.path.splitext(os.path.basename(case))[0]
         log = os.path.join(opts.logs, name + ".log")
         command = [opts.harness, "--case", case, "--scenes", opts.scenes]
@@ -56,6 +60,12 @@ def main():
             status = -1
         with open(log) as file:
             text = file.read()
+        return name, log, status, text
+
+    # cases run side by side, and their results are printed in the order given
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        results = list(pool.map(run, opts.cases))
+    for name, log, status, text in results:
         ok = status == 0 and text.rstrip().endswith("PASS")
         if ok:
             passed.append(name)
