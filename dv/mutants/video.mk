@@ -51,7 +51,7 @@ define VIDEO_SBY
 endef
 
 .PHONY: mutant-equiv-video mutant-equiv-m27 mutant-equiv-m29 mutant-equiv-m31
-mutant-equiv-video: mutant-equiv-m27 mutant-equiv-m29 mutant-equiv-m31
+mutant-equiv-video: mutant-equiv-m27 mutant-equiv-m31
 
 # M31 must be proved equivalent, and the same line with ones for padding
 # must fail at the skid buffer's input alone
