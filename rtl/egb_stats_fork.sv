@@ -6,15 +6,17 @@ module egb_stats_fork
     input  logic        clk,
     input  logic        rst_n,
     input  logic        eng_out_valid,
-    // positions are counted again behind the queue, the rest is the output stage's
+    // positions are counted again behind the queues, zones and the rank are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  egb_result_t eng_out_result,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        out_fork_credit,
     output logic        fork_eng_credit,
     output logic        fork_shadow_valid,
     input  logic        shadow_fork_ready,
-    output egb_result_t fork_shadow_result
+    output egb_result_t fork_shadow_result,
+    output logic        fork_denoise_valid,
+    input  logic        denoise_fork_ready,
+    output egb_result_t fork_denoise_result
 );
 
   localparam int unsigned PENDING_W = $clog2(OUT_CREDITS + 1);
@@ -35,19 +37,43 @@ module egb_stats_fork
     logic [PIX_W-1:0] chroma;
   } entry_t;
 
+  // the result fields that the blender reads, with the two means it can use already chosen
+  typedef struct packed {
+    logic             cut;
+    logic             sof;
+    logic             eol;
+    logic             eof;
+    logic             parity;
+    logic             pad;
+    logic             matched;
+    logic             near_rank0;
+    logic [7:0]       confidence;
+    logic [11:0]      target;
+    logic [11:0]      chroma_mean;
+    logic [PIX_W-1:0] luma;
+    logic [PIX_W-1:0] chroma;
+  } denoise_entry_t;
+
   entry_t entry_push;
   entry_t entry_head;
-  // only the bound checker reads it
+  denoise_entry_t denoise_push;
+  denoise_entry_t denoise_head;
+  // only the bound checker reads them
   /* verilator lint_off UNUSEDSIGNAL */
   logic entry_push_ready;
+  logic denoise_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic entry_pop;
-  logic chain_credit_q;
-  logic [PENDING_W-1:0] out_pending_q;
-  logic [PENDING_W-1:0] chain_pending_q;
+  logic denoise_pop;
+  logic shadow_credit_q;
+  logic denoise_credit_q;
+  logic [PENDING_W-1:0] shadow_pending_q;
+  logic [PENDING_W-1:0] denoise_pending_q;
   logic credit;
   logic [COORD_W-1:0] x_q;
   logic [COORD_W-1:0] line_q;
+  logic [COORD_W-1:0] denoise_x_q;
+  logic [COORD_W-1:0] denoise_line_q;
 
   // chain entry queue
   assign entry_push = '{
@@ -119,23 +145,100 @@ module egb_stats_fork
 
   assign entry_pop = fork_shadow_valid && shadow_fork_ready;
 
-  // an engine credit once both the output stage and the chain freed the entry
-  assign credit = ((out_pending_q != '0) || out_fork_credit) &&
-      ((chain_pending_q != '0) || chain_credit_q);
+  // blender queue
+  // The blender reads mu_rank0 only with near_rank0 set and mu_match only
+  // without, and one chroma mean per pixel, so the queue keeps the one it will
+  // read of each pair. Each is handed out in both fields of the pair.
+  assign denoise_push = '{
+          cut: eng_out_result.cut,
+          sof: eng_out_result.sof,
+          eol: eng_out_result.eol,
+          eof: eng_out_result.eof,
+          parity: eng_out_result.parity,
+          pad: eng_out_result.pad,
+          matched: eng_out_result.matched,
+          near_rank0: eng_out_result.near_rank0,
+          confidence: eng_out_result.confidence,
+          target: eng_out_result.near_rank0 ? eng_out_result.mu_rank0 : eng_out_result.mu_match,
+          chroma_mean: eng_out_result.x[0] ? eng_out_result.cmu_cr : eng_out_result.cmu_cb,
+          luma: eng_out_result.luma,
+          chroma: eng_out_result.chroma
+      };
+
+  egb_fifo #(
+      .WIDTH($bits(denoise_entry_t)),
+      .DEPTH(OUT_CREDITS)
+  ) u_denoise_entry (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(eng_out_valid),
+      .push_ready(denoise_push_ready),
+      .push_data (denoise_push),
+      .pop_valid (fork_denoise_valid),
+      .pop_ready (denoise_fork_ready),
+      .pop_data  (denoise_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_credit_q  <= 1'b0;
-      out_pending_q   <= '0;
-      chain_pending_q <= '0;
-      fork_eng_credit <= 1'b0;
-    end else begin
-      chain_credit_q <= entry_pop;
-      if (out_fork_credit != credit) begin
-        out_pending_q <= out_fork_credit ? out_pending_q + 1'b1 : out_pending_q - 1'b1;
+      denoise_x_q <= '0;
+      denoise_line_q <= '0;
+    end else if (denoise_pop && !denoise_head.cut) begin
+      denoise_x_q <= denoise_head.eol ? '0 : fork_denoise_result.x + 1'b1;
+      denoise_line_q <= fork_denoise_result.line + COORD_W'(denoise_head.eol);
+    end
+  end
+
+  // zero while empty, as the blender's ready reads the cut flag and x
+  always_comb begin
+    fork_denoise_result = '0;
+    if (fork_denoise_valid) begin
+      fork_denoise_result.cut = denoise_head.cut;
+      fork_denoise_result.sof = denoise_head.sof;
+      fork_denoise_result.eol = denoise_head.eol;
+      fork_denoise_result.eof = denoise_head.eof;
+      fork_denoise_result.parity = denoise_head.parity;
+      fork_denoise_result.pad = denoise_head.pad;
+      fork_denoise_result.matched = denoise_head.matched;
+      fork_denoise_result.near_rank0 = denoise_head.near_rank0;
+      fork_denoise_result.confidence = denoise_head.confidence;
+      fork_denoise_result.mu_match = denoise_head.target;
+      fork_denoise_result.mu_rank0 = denoise_head.target;
+      fork_denoise_result.cmu_cb = denoise_head.chroma_mean;
+      fork_denoise_result.cmu_cr = denoise_head.chroma_mean;
+      fork_denoise_result.luma = denoise_head.luma;
+      fork_denoise_result.chroma = denoise_head.chroma;
+      if (!denoise_head.cut && !denoise_head.sof) begin
+        fork_denoise_result.x = denoise_x_q;
+        fork_denoise_result.line = denoise_line_q;
       end
-      if (chain_credit_q != credit) begin
-        chain_pending_q <= chain_credit_q ? chain_pending_q + 1'b1 : chain_pending_q - 1'b1;
+    end
+  end
+
+  assign denoise_pop = fork_denoise_valid && denoise_fork_ready;
+
+  // an engine credit once both queues freed the entry
+  assign credit = ((shadow_pending_q != '0) || shadow_credit_q) &&
+      ((denoise_pending_q != '0) || denoise_credit_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_credit_q   <= 1'b0;
+      denoise_credit_q  <= 1'b0;
+      shadow_pending_q  <= '0;
+      denoise_pending_q <= '0;
+      fork_eng_credit   <= 1'b0;
+    end else begin
+      shadow_credit_q  <= entry_pop;
+      denoise_credit_q <= denoise_pop;
+      if (shadow_credit_q != credit) begin
+        shadow_pending_q <= shadow_credit_q ? shadow_pending_q + 1'b1 : shadow_pending_q - 1'b1;
+      end
+      if (denoise_credit_q != credit) begin
+        denoise_pending_q <= denoise_credit_q ? denoise_pending_q + 1'b1 : denoise_pending_q - 1'b1;
       end
       fork_eng_credit <= credit;
     end
