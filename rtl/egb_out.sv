@@ -1,35 +1,27 @@
 module egb_out
   import egb_pkg::*;
-#(
-    parameter int unsigned OUT_CREDITS = 64
-) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          eng_out_valid,
-    // the classification fields are for the window units, not yet built
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_result_t                   eng_out_result,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          out_eng_credit,
-    input  logic                          fc_out_valid,
-    output logic                          fc_out_ready,
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       fc_out_valid,
+    output logic                       fc_out_ready,
     // a bypass beat needs no zone or model flags
     /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_pix_t                      fc_out_pix,
+    input  egb_pix_t                   fc_out_pix,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          m_axis_video_tvalid,
-    input  logic                          m_axis_video_tready,
-    output logic        [AXIS_DATA_W-1:0] m_axis_video_tdata,
-    output logic                          m_axis_video_tuser,
-    output logic                          m_axis_video_tlast,
-    output logic                          out_fc_idle,
-    output logic                          out_fc_eof
+    output logic                       m_axis_video_tvalid,
+    input  logic                       m_axis_video_tready,
+    output logic     [AXIS_DATA_W-1:0] m_axis_video_tdata,
+    output logic                       m_axis_video_tuser,
+    output logic                       m_axis_video_tlast,
+    output logic                       out_fc_idle,
+    output logic                       out_fc_eof
 );
 
   localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
-  // the fields the output needs until the window units take the result
+  // the fields of a bypass beat that the output needs
   typedef struct packed {
     logic               cut;
     logic               sof;
@@ -39,7 +31,7 @@ module egb_out
     logic [COORD_W-1:0] x;
     logic [PIX_W-1:0]   luma;
     logic [PIX_W-1:0]   chroma;
-  } entry_t;
+  } pixel_t;
 
   typedef struct packed {
     logic                   eof;
@@ -48,15 +40,7 @@ module egb_out
     logic [AXIS_DATA_W-1:0] tdata;
   } beat_t;
 
-  entry_t entry_push;
-  entry_t entry_head;
-  entry_t head;
-  // only the bound checker reads it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic entry_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic entry_head_valid;
-  logic entry_pop;
+  pixel_t head;
   logic head_valid;
   logic head_take;
 
@@ -74,48 +58,7 @@ module egb_out
   logic [SKID_COUNT_W-1:0] skid_count;
   logic skid_pop;
 
-  // entry queue
-  assign entry_push = '{
-          cut: eng_out_result.cut,
-          sof: eng_out_result.sof,
-          eol: eng_out_result.eol,
-          eof: eng_out_result.eof,
-          pad: eng_out_result.pad,
-          x: eng_out_result.x,
-          luma: eng_out_result.luma,
-          chroma: eng_out_result.chroma
-      };
-
-  egb_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(OUT_CREDITS)
-  ) u_entry (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(eng_out_valid),
-      .push_ready(entry_push_ready),
-      .push_data (entry_push),
-      .pop_valid (entry_head_valid),
-      .pop_ready (entry_pop),
-      .pop_data  (entry_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_eng_credit <= 1'b0;
-    end else begin
-      out_eng_credit <= entry_pop;
-    end
-  end
-
-  // source select, engine results never overlap a bypass frame
-  always_comb begin
-    head = entry_head;
-    if (!entry_head_valid) begin
-      head = '{
+  assign head = '{
           cut: fc_out_pix.cut,
           sof: fc_out_pix.sof,
           eol: fc_out_pix.eol,
@@ -125,12 +68,9 @@ module egb_out
           luma: fc_out_pix.luma,
           chroma: fc_out_pix.chroma
       };
-    end
-  end
 
-  assign head_valid = entry_head_valid || fc_out_valid;
-  assign entry_pop = head_take && entry_head_valid;
-  assign fc_out_ready = head_take && !entry_head_valid;
+  assign head_valid = fc_out_valid;
+  assign fc_out_ready = head_take;
 
   // beat formatting and cut-line completion
   // A cut at a line boundary sends nothing, so its end of frame is reported
@@ -227,6 +167,6 @@ module egb_out
     end
   end
 
-  assign out_fc_idle = !eng_out_valid && !entry_head_valid && !fill_q && (skid_count == '0);
+  assign out_fc_idle = !fill_q && (skid_count == '0);
 
 endmodule

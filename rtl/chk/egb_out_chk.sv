@@ -3,21 +3,21 @@
 module egb_out_chk
   import egb_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   eng_out_valid,
-    input logic                   entry_push_ready,
-    input logic                   entry_head_valid,
-    input logic                   fc_out_valid,
-    input logic                   m_axis_video_tvalid,
-    input logic                   m_axis_video_tready,
-    input logic [AXIS_DATA_W-1:0] m_axis_video_tdata,
-    input logic                   m_axis_video_tuser,
-    input logic                   m_axis_video_tlast,
-    input logic                   out_fc_eof
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       fc_out_valid,
+    input logic                       fc_out_ready,
+    input egb_pix_t                   fc_out_pix,
+    input logic                       m_axis_video_tvalid,
+    input logic                       m_axis_video_tready,
+    input logic     [AXIS_DATA_W-1:0] m_axis_video_tdata,
+    input logic                       m_axis_video_tuser,
+    input logic                       m_axis_video_tlast,
+    input logic                       out_fc_eof
 );
 
   logic port_line_open_q;
+  logic [5+COORD_W+2*PIX_W-1:0] pix_used;
 
   // port position
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,12 +47,27 @@ module egb_out_chk
       m_axis_video_tvalid |-> m_axis_video_tdata[AXIS_DATA_W-1:2*PIX_W] == '0)
   else $error("reserved tdata bits set");
 
-  // entry queue and sources
-  assert property (@(posedge clk) disable iff (!rst_n) eng_out_valid |-> entry_push_ready)
-  else $error("entry fifo overflow, credit lost");
+  // bypass input, the fields that reach the port
+  assign pix_used = {
+    fc_out_pix.cut,
+    fc_out_pix.sof,
+    fc_out_pix.eol,
+    fc_out_pix.eof,
+    fc_out_pix.pad,
+    fc_out_pix.x,
+    fc_out_pix.luma,
+    fc_out_pix.chroma
+  };
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(entry_head_valid && fc_out_valid))
-  else $error("engine result and bypass beat at once");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_out_valid && !fc_out_ready |=> fc_out_valid && $stable(
+      pix_used
+  ))
+  else $error("bypass beat changed before it was taken");
+
+  // fields not checked here
+  logic unused_fields;
+  assign unused_fields = ^fc_out_pix;
 
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_video_tvalid && m_axis_video_tuser |-> !port_line_open_q)
