@@ -13,4 +13,7 @@ rtl/chk/egb_mask_writer_chk.sv
 rtl/chk/egb_stats_chk.sv
 rtl/chk/egb_stats_fork_chk.sv
 rtl/chk/egb_stats_gate_chk.sv
+rtl/chk/egb_mask_fork_chk.sv
+rtl/chk/egb_denoise_chk.sv
+rtl/chk/egb_top_chk.sv
 rtl/chk/egb_top_binds.sv

@@ -85,8 +85,6 @@ package egb_denoise_pkg;
     logic [PIX_W-1:0] luma;
   } egb_denoise_beat_t;
 
-  localparam int unsigned BEAT_W = $bits(egb_denoise_beat_t);
-
   // spatial weights as shifts, row j then column i
   localparam logic [1:0] TAP_SHIFT[WIN][WIN] = '{
       '{2'd0, 2'd0, 2'd1, 2'd0, 2'd0},

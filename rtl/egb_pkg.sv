@@ -213,12 +213,9 @@ package egb_pkg;
 
   // mask class width and codes
   localparam int unsigned CLASS_W = 2;
-  // the chain units that use the codes are not all built yet
-  /* verilator lint_off UNUSEDPARAM */
   localparam logic [CLASS_W-1:0] CLASS_BG = 2'd0;
   localparam logic [CLASS_W-1:0] CLASS_FG = 2'd1;
   localparam logic [CLASS_W-1:0] CLASS_SHADOW = 2'd2;
-  /* verilator lint_on UNUSEDPARAM */
 
   // raw classification into the mask chain, one per pixel or a cut marker
   typedef struct packed {

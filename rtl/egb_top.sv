@@ -149,8 +149,19 @@ module egb_top
   egb_line_done_t wb_fc_line;
   logic wb_regs_write_error;
 
-  // output stage
-  logic out_fork_credit;
+  // output stage and blender
+  logic out_video_valid;
+  logic [AXIS_DATA_W-1:0] out_video_tdata;
+  logic out_video_tuser;
+  logic out_video_tlast;
+  logic out_eof;
+  logic out_idle;
+  logic denoise_video_valid;
+  logic [AXIS_DATA_W-1:0] denoise_video_tdata;
+  logic denoise_video_tuser;
+  logic denoise_video_tlast;
+  logic denoise_fc_eof;
+  logic denoise_idle;
   logic out_fc_idle;
   logic out_fc_eof;
 
@@ -164,10 +175,20 @@ module egb_top
   logic shadow_morph_valid;
   logic morph_shadow_ready;
   egb_class_t shadow_morph_pix;
-  logic morph_stats_valid;
-  logic stats_morph_ready;
-  egb_mask_pix_t morph_stats_pix;
+  logic fork_denoise_valid;
+  logic denoise_fork_ready;
+  egb_result_t fork_denoise_result;
+  logic morph_mask_valid;
+  logic mask_morph_ready;
+  egb_mask_pix_t morph_mask_pix;
+  logic mask_stats_valid;
+  logic stats_mask_ready;
+  egb_mask_pix_t mask_stats_pix;
+  logic mask_denoise_valid;
+  logic denoise_mask_ready;
+  egb_mask_pix_t mask_denoise_pix;
   logic stats_gate_start;
+  logic denoise_gate_start;
   logic wb_stats_closed;
   logic stats_fc_closed;
   logic stats_regs_zone_valid;
@@ -365,53 +386,52 @@ module egb_top
       .m_axi_model_bresp  (m_axi_model_bresp)
   );
 
-  egb_out #(
-      .OUT_CREDITS(OUT_CREDITS)
-  ) u_out (
+  // bypass frames
+  egb_out u_out (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .eng_out_valid      (eng_out_valid),
-      .eng_out_result     (eng_out_result),
-      .out_eng_credit     (out_fork_credit),
       .fc_out_valid       (fc_out_valid),
       .fc_out_ready       (fc_out_ready),
       .fc_out_pix         (fc_out_pix),
-      .m_axis_video_tvalid(m_axis_video_tvalid),
+      .m_axis_video_tvalid(out_video_valid),
       .m_axis_video_tready(m_axis_video_tready),
-      .m_axis_video_tdata (m_axis_video_tdata),
-      .m_axis_video_tuser (m_axis_video_tuser),
-      .m_axis_video_tlast (m_axis_video_tlast),
-      .out_fc_idle        (out_fc_idle),
-      .out_fc_eof         (out_fc_eof)
+      .m_axis_video_tdata (out_video_tdata),
+      .m_axis_video_tuser (out_video_tuser),
+      .m_axis_video_tlast (out_video_tlast),
+      .out_fc_idle        (out_idle),
+      .out_fc_eof         (out_eof)
   );
 
   // snapshot hold: at most two frames ahead of the chain's first beat
   assign fc_eng_sof = fc_eng_pix.sof && !fc_eng_pix.cut;
 
   egb_stats_gate u_stats_gate (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .fc_gate_valid   (fc_eng_valid),
-      .gate_fc_ready   (fc_eng_ready),
-      .fc_gate_sof     (fc_eng_sof),
-      .gate_eng_valid  (gate_eng_valid),
-      .eng_gate_ready  (eng_gate_ready),
-      .stats_gate_start(stats_gate_start)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .fc_gate_valid     (fc_eng_valid),
+      .gate_fc_ready     (fc_eng_ready),
+      .fc_gate_sof       (fc_eng_sof),
+      .gate_eng_valid    (gate_eng_valid),
+      .eng_gate_ready    (eng_gate_ready),
+      .stats_gate_start  (stats_gate_start),
+      .denoise_gate_start(denoise_gate_start)
   );
 
   // mask chain
   egb_stats_fork #(
       .OUT_CREDITS(OUT_CREDITS)
   ) u_stats_fork (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .eng_out_valid     (eng_out_valid),
-      .eng_out_result    (eng_out_result),
-      .out_fork_credit   (out_fork_credit),
-      .fork_eng_credit   (fork_eng_credit),
-      .fork_shadow_valid (fork_shadow_valid),
-      .shadow_fork_ready (shadow_fork_ready),
-      .fork_shadow_result(fork_shadow_result)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .eng_out_valid      (eng_out_valid),
+      .eng_out_result     (eng_out_result),
+      .fork_eng_credit    (fork_eng_credit),
+      .fork_shadow_valid  (fork_shadow_valid),
+      .shadow_fork_ready  (shadow_fork_ready),
+      .fork_shadow_result (fork_shadow_result),
+      .fork_denoise_valid (fork_denoise_valid),
+      .denoise_fork_ready (denoise_fork_ready),
+      .fork_denoise_result(fork_denoise_result)
   );
 
   egb_shadow #(
@@ -440,12 +460,27 @@ module egb_top
       .morph_cls_ready  (morph_shadow_ready),
       .cls_morph_pix    (shadow_morph_pix),
       .eng_snap         (eng_snap),
-      .morph_stats_valid(morph_stats_valid),
-      .stats_morph_ready(stats_morph_ready),
-      .morph_stats_pix  (morph_stats_pix),
+      .morph_stats_valid(morph_mask_valid),
+      .stats_morph_ready(mask_morph_ready),
+      .morph_stats_pix  (morph_mask_pix),
       /* verilator lint_off PINCONNECTEMPTY */
       .morph_idle       ()
       /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // clean classes to the statistics and the blender
+  egb_mask_fork u_mask_fork (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .morph_mask_valid  (morph_mask_valid),
+      .mask_morph_ready  (mask_morph_ready),
+      .morph_mask_pix    (morph_mask_pix),
+      .mask_stats_valid  (mask_stats_valid),
+      .stats_mask_ready  (stats_mask_ready),
+      .mask_stats_pix    (mask_stats_pix),
+      .mask_denoise_valid(mask_denoise_valid),
+      .denoise_mask_ready(denoise_mask_ready),
+      .mask_denoise_pix  (mask_denoise_pix)
   );
 
   egb_stats #(
@@ -453,9 +488,9 @@ module egb_top
   ) u_stats (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .morph_stats_valid    (morph_stats_valid),
-      .stats_morph_ready    (stats_morph_ready),
-      .morph_stats_pix      (morph_stats_pix),
+      .morph_stats_valid    (mask_stats_valid),
+      .stats_morph_ready    (stats_mask_ready),
+      .morph_stats_pix      (mask_stats_pix),
       .eng_snap             (eng_snap),
       .m_axi_mask_awvalid   (m_axi_mask_awvalid),
       .m_axi_mask_awready   (m_axi_mask_awready),
@@ -485,5 +520,38 @@ module egb_top
       .wb_stats_closed      (wb_stats_closed),
       .stats_fc_closed      (stats_fc_closed)
   );
+
+  egb_denoise #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_denoise (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .res_denoise_valid  (fork_denoise_valid),
+      .denoise_res_ready  (denoise_fork_ready),
+      .res_denoise_result (fork_denoise_result),
+      .mask_denoise_valid (mask_denoise_valid),
+      .denoise_mask_ready (denoise_mask_ready),
+      .mask_denoise_pix   (mask_denoise_pix),
+      .eng_snap           (eng_snap),
+      .m_axis_video_tvalid(denoise_video_valid),
+      .m_axis_video_tready(m_axis_video_tready),
+      .m_axis_video_tdata (denoise_video_tdata),
+      .m_axis_video_tuser (denoise_video_tuser),
+      .m_axis_video_tlast (denoise_video_tlast),
+      .denoise_fc_eof     (denoise_fc_eof),
+      .denoise_idle       (denoise_idle),
+      .denoise_gate_start (denoise_gate_start)
+  );
+
+  // output port, model frames from the blender and bypass frames from the output stage
+  // The frame controller never lets the two overlap, so the port takes
+  // whichever has a beat.
+  assign m_axis_video_tvalid = out_video_valid || denoise_video_valid;
+  assign m_axis_video_tdata = denoise_video_valid ? denoise_video_tdata : out_video_tdata;
+  assign m_axis_video_tuser = denoise_video_valid ? denoise_video_tuser : out_video_tuser;
+  assign m_axis_video_tlast = denoise_video_valid ? denoise_video_tlast : out_video_tlast;
+
+  assign out_fc_eof = out_eof || denoise_fc_eof;
+  assign out_fc_idle = out_idle && denoise_idle;
 
 endmodule

@@ -5,8 +5,7 @@ module egb_denoise_chk
   import egb_denoise_pkg::*;
 #(
     parameter int unsigned DELAY_DEPTH   = 34560,
-    parameter int unsigned DELAY_COUNT_W = 16,
-    parameter int unsigned PAIR_COUNT_W  = 4
+    parameter int unsigned DELAY_COUNT_W = 16
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -317,6 +316,5 @@ endmodule
 
 bind egb_denoise egb_denoise_chk #(
     .DELAY_DEPTH  (DELAY_DEPTH),
-    .DELAY_COUNT_W(DELAY_COUNT_W),
-    .PAIR_COUNT_W (PAIR_COUNT_W)
+    .DELAY_COUNT_W(DELAY_COUNT_W)
 ) u_denoise_chk (.*);
