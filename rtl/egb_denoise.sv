@@ -12,7 +12,6 @@ module egb_denoise
     input  logic                            res_denoise_valid,
     output logic                            denoise_res_ready,
     input  egb_result_t                     res_denoise_result,
-    input  logic                            res_denoise_near,
     input  logic                            mask_denoise_valid,
     output logic                            denoise_mask_ready,
     input  egb_mask_pix_t                   mask_denoise_pix,
@@ -23,7 +22,8 @@ module egb_denoise
     output logic                            m_axis_video_tuser,
     output logic                            m_axis_video_tlast,
     output logic                            denoise_fc_eof,
-    output logic                            denoise_idle
+    output logic                            denoise_idle,
+    output logic                            denoise_gate_start
 );
 
   localparam int unsigned DELAY_DEPTH = 9 * MAX_WIDTH;
@@ -80,14 +80,14 @@ module egb_denoise
       .res_denoise_valid (res_denoise_valid),
       .denoise_res_ready (denoise_res_ready),
       .res_denoise_result(res_denoise_result),
-      .res_denoise_near  (res_denoise_near),
       .eng_snap          (eng_snap),
       .delay_count       (delay_count),
       .window_delay_valid(window_delay_valid),
       .window_delay_cand (window_delay_cand),
       .window_delay_x    (window_delay_x),
       .window_delay_line (window_delay_line),
-      .window_idle       (window_idle)
+      .window_idle       (window_idle),
+      .denoise_gate_start(denoise_gate_start)
   );
 
   // delay line

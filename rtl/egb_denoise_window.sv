@@ -16,7 +16,6 @@ module egb_denoise_window
     // position, zone and class fields are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  egb_result_t                           res_denoise_result,
-    input  logic                                  res_denoise_near,
     input  egb_snap_t         [              1:0] eng_snap,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              [DELAY_COUNT_W-1:0] delay_count,
@@ -24,7 +23,8 @@ module egb_denoise_window
     output egb_denoise_cand_t                     window_delay_cand,
     output logic              [      COORD_W-1:0] window_delay_x,
     output logic              [      COORD_W-1:0] window_delay_line,
-    output logic                                  window_idle
+    output logic                                  window_idle,
+    output logic                                  denoise_gate_start
 );
 
   localparam int unsigned RAM_DEPTH = (MAX_WIDTH + 1) / 2;
@@ -116,6 +116,7 @@ module egb_denoise_window
   logic credit_q;
   logic pipe_empty_q;
   logic frame_ok;
+  logic frame_start;
   logic running_q;
   logic in_even;
   logic in_odd_ok;
@@ -241,13 +242,13 @@ module egb_denoise_window
 
   // the parts of a result that the unit uses
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic pixel_t pixel_of(input egb_result_t result, input logic near_rank0);
+  function automatic pixel_t pixel_of(input egb_result_t result);
     pixel_t pixel;
     pixel.pad = result.pad;
     pixel.matched = result.matched;
-    pixel.near_rank0 = near_rank0;
+    pixel.near_rank0 = result.near_rank0;
     pixel.confidence = result.confidence;
-    pixel.target = near_rank0 ? result.mu_rank0 : result.mu_match;
+    pixel.target = result.near_rank0 ? result.mu_rank0 : result.mu_match;
     pixel.chroma_mean = result.x[0] ? result.cmu_cr : result.cmu_cb;
     pixel.luma = result.luma;
     pixel.chroma = result.chroma;
@@ -278,6 +279,7 @@ module egb_denoise_window
   );
 
   assign frame_ok = (state_q == ST_IDLE) && pipe_empty_q;
+  assign frame_start = res_denoise_valid && denoise_res_ready && frame_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,13 +289,22 @@ module egb_denoise_window
       strength_q <= '0;
       strength_inv_q <= Q8_ONE;
       thresh_q <= '0;
-    end else if (res_denoise_valid && denoise_res_ready && frame_ok) begin
+    end else if (frame_start) begin
       last_col_q <= (eng_snap[res_denoise_result.parity].cfg.width >> 1) - 1'b1;
       last_line_q <= eng_snap[res_denoise_result.parity].cfg.height - 1'b1;
       color_q <= eng_snap[res_denoise_result.parity].cfg.color;
       strength_q <= strength_rom;
       strength_inv_q <= Q8_ONE - strength_rom;
       thresh_q <= {strength_index, 1'b0};
+    end
+  end
+
+  // snapshot slot released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      denoise_gate_start <= 1'b0;
+    end else begin
+      denoise_gate_start <= frame_start;
     end
   end
 
@@ -356,7 +367,7 @@ module egb_denoise_window
     endcase
   end
 
-  assign pixel_in = pixel_of(res_denoise_result, res_denoise_near);
+  assign pixel_in = pixel_of(res_denoise_result);
 
   always_ff @(posedge clk) begin
     if (take_even) begin

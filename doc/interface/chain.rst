@@ -444,9 +444,8 @@ Rank-0 distance
 
 The result's ``near_rank0``, defined in `Pixel processing`, section
 Results, tells the unit that a pixel lies within five standard deviations of
-the rank-0 mean, and the unit takes it on its own input ``res_denoise_near``
-(valid with ``res_denoise_valid``, read only on pixel beats) until that input
-is replaced by the field.
+the rank-0 mean. The unit reads it from ``res_denoise_result`` on pixel beats
+only.
 
 Background candidate
 ^^^^^^^^^^^^^^^^^^^^
@@ -608,6 +607,10 @@ pixel of its frame before it, the unit copies ``cfg.width``,
 ``cfg.height``, ``cfg.color`` and ``cfg.denoise_strength`` from
 ``eng_snap[parity]``. The copy holds for the frame, for both the results and
 the classes. The unit does not read ``eng_snap`` on the class side.
+``denoise_gate_start`` is high for one clock in the clock after each such
+copy. The top level counts these pulses to hold a frame's first pixel at the
+engine's input while two frames have entered the engine whose settings the
+blender has not yet copied.
 
 Alignment
 ^^^^^^^^^
@@ -765,10 +768,6 @@ rules of the morphology.
      - in
      - ``egb_result_t``
      - one beat per pixel in raster order, or a cut marker
-   * - ``res_denoise_near``
-     - in
-     - 1
-     - ``near_rank0`` of the beat, until the field of the result is used
    * - ``mask_denoise_valid``
      - in
      - 1
@@ -813,6 +812,10 @@ rules of the morphology.
      - out
      - 1
      - nothing held
+   * - ``denoise_gate_start``
+     - out
+     - 1
+     - pulse, the settings of a frame were copied from ``eng_snap``
 
 Each input must hold exactly ``W`` pixels per line and ``H`` lines per
 complete frame, with ``eol`` on every pixel ``x = W-1`` and ``eof`` on the

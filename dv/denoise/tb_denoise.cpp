@@ -185,6 +185,7 @@ class Bench {
   long beats_checked_ = 0;
   long lines_checked_ = 0;
   long blended_ = 0;
+  std::size_t gate_starts_ = 0;
 };
 
 bool Bench::fail(const char* fmt, ...) {
@@ -427,6 +428,13 @@ bool Bench::run() {
            res_frame_, res_pos_, mask_frame_, mask_pos_, eof_pulses_);
     }
     tick();
+    // the settings are copied at a frame's first result beat, its sof or a cut marker
+    const bool frame_start = res_take && res_pos_ == 0;
+    if (dut_->gate_start != frame_start) {
+      fail("gate start %d after a result take %d at position %ld of frame %zu", dut_->gate_start,
+           res_take, res_pos_, res_frame_);
+    }
+    if (dut_->gate_start) ++gate_starts_;
     if (res_take) {
       res_presenting_ = false;
       const Frame& frame = frames_[res_frame_];
@@ -471,9 +479,12 @@ bool Bench::run() {
     dut_->mask_valid = 0;
     dut_->out_tready = 1;
     tick();
-    if (dut_->out_tvalid || dut_->out_eof) fail("output after the last frame");
+    if (dut_->out_tvalid || dut_->out_eof || dut_->gate_start) fail("output after the last frame");
   }
   if (errors_ == 0 && !dut_->idle) fail("not idle at the end");
+  if (errors_ == 0 && gate_starts_ != frames_.size()) {
+    fail("%zu gate start pulses for %zu frames", gate_starts_, frames_.size());
+  }
 
   // drain and hold-off figures of the specification, both inputs and the port running freely
   if (opt_.timing) {

@@ -46,7 +46,8 @@ module tb_denoise_top
     output logic                   out_tuser,
     output logic                   out_tlast,
     output logic                   out_eof,
-    output logic                   idle
+    output logic                   idle,
+    output logic                   gate_start
 );
 
   egb_result_t res_result;
@@ -67,6 +68,7 @@ module tb_denoise_top
     res_result.line = res_line;
     res_result.fg = res_noise[16];
     res_result.matched = res_matched;
+    res_result.near_rank0 = res_near;
     res_result.match_rank = res_noise[18:17];
     res_result.mu_match = res_mu_match;
     res_result.mu_rank0 = res_mu_rank0;
@@ -103,7 +105,6 @@ module tb_denoise_top
       .res_denoise_valid  (res_valid),
       .denoise_res_ready  (res_ready),
       .res_denoise_result (res_result),
-      .res_denoise_near   (res_near),
       .mask_denoise_valid (mask_valid),
       .denoise_mask_ready (mask_ready),
       .mask_denoise_pix   (mask_pix),
@@ -114,7 +115,8 @@ module tb_denoise_top
       .m_axis_video_tuser (out_tuser),
       .m_axis_video_tlast (out_tlast),
       .denoise_fc_eof     (out_eof),
-      .denoise_idle       (idle)
+      .denoise_idle       (idle),
+      .denoise_gate_start (gate_start)
   );
 
 endmodule

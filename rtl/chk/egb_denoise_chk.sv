@@ -23,6 +23,7 @@ module egb_denoise_chk
     input logic                                  m_axis_video_tuser,
     input logic                                  m_axis_video_tlast,
     input logic                                  denoise_idle,
+    input logic                                  denoise_gate_start,
     input logic                                  window_delay_valid,
     // only the marker bits of a candidate are checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -236,6 +237,10 @@ module egb_denoise_chk
       (res_denoise_result.eof == (res_denoise_result.eol &&
       (res_denoise_result.line == res_frame.height - 1'b1))))
   else $error("result line or frame length differs from the snapshot");
+
+  // settings copied at a frame's first result or at a cut marker with none before it
+  assert property (@(posedge clk) disable iff (!rst_n) denoise_gate_start == $past(res_enter))
+  else $error("gate start pulse differs from the frame's first result beat");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       res_enter && !res_denoise_result.cut |->
