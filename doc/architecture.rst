@@ -376,7 +376,6 @@ fakeram7_256x256), and starts a line only when the word holding its
 ``tlast`` has been written.
 
 ``make synth-unit UNIT=egb_denoise`` meets 360 MHz at the slow corner with
-115 ps to spare by the layout estimate, with 44,818 cells, 10,696 registers,
+237 ps to spare by the layout estimate, with 44,826 cells, 10,697 registers,
 34 fakeram7_256x256 and two fakeram7_128x64. Its latest path runs from the
-result input's delay of 700 ps through the input ready to the window's count
-of candidates in flight.
+read pointer of the pair queue to the delay line's write slot.
