@@ -427,6 +427,8 @@ bool Bench::run() {
            "%zu frames ended",
            res_frame_, res_pos_, mask_frame_, mask_pos_, eof_pulses_);
     }
+    // boundary times are the clocks of the takes, so every figure counts from one take to the next
+    const uint64_t take_cycle = cycle_;
     tick();
     // the settings are copied at a frame's first result beat, its sof or a cut marker
     const bool frame_start = res_take && res_pos_ == 0;
@@ -440,9 +442,9 @@ bool Bench::run() {
       const Frame& frame = frames_[res_frame_];
       if (res_pos_ == 0) {
         spoil_snapshot(static_cast<int>(res_frame_ & 1));
-        res_first_[res_frame_] = cycle_;
+        res_first_[res_frame_] = take_cycle;
       }
-      res_last_[res_frame_] = cycle_;
+      res_last_[res_frame_] = take_cycle;
       if (res_pos_ >= frame.results() || res_pos_ + 1 == frame.pixels_total()) {
         ++res_frame_;
         res_pos_ = 0;
@@ -453,8 +455,8 @@ bool Bench::run() {
     if (mask_take) {
       mask_presenting_ = false;
       const Frame& frame = frames_[mask_frame_];
-      if (mask_pos_ == 0) mask_first_[mask_frame_] = cycle_;
-      mask_last_[mask_frame_] = cycle_;
+      if (mask_pos_ == 0) mask_first_[mask_frame_] = take_cycle;
+      mask_last_[mask_frame_] = take_cycle;
       if (mask_pos_ >= frame.classes() || mask_pos_ + 1 == frame.pixels_total()) {
         ++mask_frame_;
         mask_pos_ = 0;
@@ -488,6 +490,8 @@ bool Bench::run() {
 
   // drain and hold-off figures of the specification, both inputs and the port running freely
   if (opt_.timing) {
+    int eof_checked = 0;
+    int gaps_checked = 0;
     for (std::size_t f = 0; f < frames_.size(); ++f) {
       const Frame& frame = frames_[f];
       if (frame.result_cut >= 0 || frame.mask_cut >= 0) continue;
@@ -503,6 +507,7 @@ bool Bench::run() {
       if (alone) {
         std::printf(" (limit %ld)", 2 * width + 64);
         if (static_cast<long>(drain) > 2 * width + 64) fail("frame %zu: end of frame too late", f);
+        ++eof_checked;
       }
       if (f + 1 < frames_.size() && !opt_.idle_gap) {
         const uint64_t res_gap = res_first_[f + 1] - res_last_[f];
@@ -514,8 +519,14 @@ bool Bench::run() {
         if (mask_ready_[f + 1] == 0 || static_cast<long>(mask_gap) > width + 32) {
           fail("frame %zu: classes held too long", f + 1);
         }
+        ++gaps_checked;
       }
       std::printf("\n");
+    }
+    // a run that measured nothing has not checked the figures
+    if (eof_checked == 0 || (!opt_.idle_gap && gaps_checked == 0)) {
+      fail("no frame boundary measured: %d end of frame and %d hold-off figures", eof_checked,
+           gaps_checked);
     }
   }
 
