@@ -2,14 +2,15 @@ DENOISE_MODEL_BUILD := $(BUILD)/denoise_model
 DENOISE_MODEL_HARNESS := $(BUILD)/denoise/harness/Vtb_denoise_top
 DENOISE_MODEL_STIM := $(DENOISE_MODEL_BUILD)/denoise_model_stim
 DENOISE_MODEL_SOURCES := dv/denoise_model/denoise_model_stim.cpp dv/top/model/egb_denoise_model.cpp
-DENOISE_MODEL_HEADERS := dv/top/model/egb_denoise_model.h dv/model/egb_model.h
+DENOISE_MODEL_HEADERS := dv/top/model/egb_denoise_model.h dv/top/model/egb_mask_class.h \
+  dv/model/egb_model.h
 
 NOISE_MODEL := $(DENOISE_MODEL_BUILD)/egb_noise
 NOISE_MODEL_SOURCES := dv/denoise_model/egb_noise.cpp dv/top/model/egb_denoise_model.cpp \
   dv/top/model/egb_shadow_model.cpp dv/model/egb_engine_model.cpp dv/model/egb_double_model.cpp \
   dv/model/egb_model_common.cpp
 NOISE_MODEL_HEADERS := $(wildcard dv/model/*.h) dv/top/model/egb_denoise_model.h \
-  dv/top/model/egb_shadow_model.h
+  dv/top/model/egb_mask_class.h dv/top/model/egb_shadow_model.h
 
 $(DENOISE_MODEL_STIM): $(DENOISE_MODEL_SOURCES) $(DENOISE_MODEL_HEADERS)
 	mkdir -p $(DENOISE_MODEL_BUILD)

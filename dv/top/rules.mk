@@ -1,7 +1,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SCENES := $(TOP_BUILD)/scenes
 TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
-  dv/top/model/egb_mask_model.cpp \
+  dv/top/model/egb_mask_model.cpp dv/top/model/egb_denoise_model.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
   dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)

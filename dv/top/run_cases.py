@@ -37,6 +37,8 @@ def main():
                       help="write coverage data beside each log")
     args.add_argument("--mask-dump", action="store_true",
                       help="write the raw and written masks beside each log")
+    args.add_argument("--video", choices=["denoise", "input"],
+                      help="expected video of model frames, the case's own choice by default")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     known = known_failing(opts.known) if opts.known else {}
@@ -49,6 +51,8 @@ def main():
         command = [opts.harness, "--case", case, "--scenes", opts.scenes]
         if opts.coverage:
             command += ["--coverage", os.path.join(opts.logs, name + ".dat")]
+        if opts.video:
+            command += ["--video", opts.video]
         if opts.mask_dump:
             command += ["--mask-dump", os.path.join(opts.logs, name + ".mask")]
         try:

@@ -161,6 +161,15 @@ class Bench {
     }
     max_cycles_ = static_cast<uint64_t>(test.number("max_cycles", 3000000));
     compare_ = test.number("compare", 1) != 0;
+    std::string video_path = test.get("video");
+    for (int index = 1; index + 1 < argc; index++) {
+      if (std::string(argv[index]) == "--video") video_path = argv[index + 1];
+    }
+    if (video_path == "input") {
+      model_.video_input = true;
+    } else if (!video_path.empty() && video_path != "denoise") {
+      fail("video must be denoise or input");
+    }
     timing_.hblank = static_cast<uint32_t>(test.number("hblank", 16));
     timing_.vblank_lines = static_cast<uint32_t>(test.number("vblank", 4));
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
@@ -575,18 +584,49 @@ class Bench {
     while (!observed_.empty() && !model_.out.empty()) {
       const StreamBeat& seen = observed_.front();
       const OutBeat& expected = model_.out.front();
-      if (seen.data != expected.data || seen.user != expected.user ||
-          seen.last != expected.last) {
+      if (expected.frame != cut_frame_) {
+        cut_frame_ = expected.frame;
+        cut_padding_ = false;
+        cut_closed_ = false;
+        if (expected.cut) cut_frames_++;
+      }
+      if (expected.cut && expected.x == 0) {
+        bool ended = seen.user || cut_closed_;
+        if (expected.y == 0) {
+          int started = cut_frame_started();
+          if (started < 0) break;
+          ended = started == 0;
+        }
+        if (ended) {
+          drop_cut_frame();
+          continue;
+        }
+      }
+      bool match = same_beat(seen, expected);
+      if (expected.cut) {
+        if (cut_padding_ || expected.fill) {
+          match = padding_beat(seen, expected);
+          cut_padding_ = true;
+        } else if (!match && expected.x > 0 && padding_beat(seen, expected)) {
+          match = true;
+          cut_padding_ = true;
+        }
+        if (expected.last) cut_closed_ = cut_padding_;
+      }
+      if (!match) {
         if (output_errors_++ < 5) {
           char text[200];
           std::snprintf(text, sizeof text,
-                        "output frame %" PRIu64 " (%u,%u): seen data 0x%06x user %d last %d,"
+                        "output frame %" PRIu64 "%s (%u,%u): seen data 0x%06x user %d last %d,"
                         " expected 0x%06x user %d last %d",
-                        expected.frame, expected.x, expected.y, seen.data, seen.user,
-                        seen.last, expected.data, expected.user, expected.last);
+                        expected.frame, expected.cut ? " (cut)" : "", expected.x, expected.y,
+                        seen.data, seen.user, seen.last,
+                        cut_padding_ ? kPaddingData : expected.data, expected.user,
+                        expected.last);
           fail(text);
         }
       }
+      last_output_cycle_ = seen.cycle;
       note_output(seen, expected);
       if (seen.user) {
         backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
@@ -619,6 +659,75 @@ class Bench {
     }
   }
 
+  static constexpr uint32_t kPaddingData = kVoidLuma | (kVoidChroma << 10);
+
+  static bool same_beat(const StreamBeat& seen, const OutBeat& expected) {
+    return seen.data == expected.data && seen.user == expected.user && seen.last == expected.last;
+  }
+
+  static bool padding_beat(const StreamBeat& seen, const OutBeat& expected) {
+    return seen.data == kPaddingData && !seen.user && seen.last == expected.last;
+  }
+
+  // more frames can still reach the output
+  bool more_output() const {
+    return !video_->idle() || model_.beats_pending() || model_.video_pending();
+  }
+
+  // A cut model frame sends whole lines and the next frame starts with tuser,
+  // which no later line of the cut frame carries. Only its first beat can be
+  // the next frame's first as well, and then the line starts decide. Returns 1
+  // when the cut frame sent beats, 0 when it sent none, -1 while undecided.
+  int cut_frame_started() const {
+    const OutBeat& first = model_.out.front();
+    const StreamBeat& seen = observed_.front();
+    if (!same_beat(seen, first)) return 0;
+    const OutBeat* next = nullptr;
+    uint64_t beats = 0;
+    for (const OutBeat& beat : model_.out) {
+      if (beat.frame != first.frame) {
+        next = &beat;
+        break;
+      }
+      beats++;
+    }
+    if (!next) return more_output() ? -1 : 1;
+    if (!same_beat(seen, *next)) return 1;
+    uint64_t lines = beats / first.width;
+    for (uint64_t line = 1; line <= lines; line++) {
+      uint64_t at = line * first.width;
+      if (at >= observed_.size()) return -1;
+      if (observed_[at].user) return 1;
+    }
+    return observed_.size() > beats ? 0 : -1;
+  }
+
+  void drop_cut_frame() {
+    uint64_t frame = model_.out.front().frame;
+    while (!model_.out.empty() && model_.out.front().frame == frame) model_.out.pop_front();
+    cut_done_frame_ = static_cast<int64_t>(frame);
+    cut_done_cycle_ = last_output_cycle_;
+    cut_padding_ = false;
+    cut_closed_ = false;
+  }
+
+  // the model's output is complete, apart from lines that a cut frame at the
+  // end of the run did not send
+  bool output_settled() const {
+    if (model_.out.empty()) return true;
+    const OutBeat& front = model_.out.front();
+    if (!front.cut || front.x != 0 || !observed_.empty() || more_output()) return false;
+    return model_.out.back().frame == front.frame;
+  }
+
+  uint64_t cut_frame_ = UINT64_MAX;
+  bool cut_padding_ = false;
+  bool cut_closed_ = false;
+  uint64_t cut_frames_ = 0;
+  int64_t cut_done_frame_ = -1;
+  uint64_t cut_done_cycle_ = 0;
+  uint64_t last_output_cycle_ = 0;
+
   // FRAME_DONE has no counter, so two frames that end within a few clocks of
   // each other set IRQ_STATUS once. The harness notes when the model has each
   // frame done and allows one lost count per such pair.
@@ -626,7 +735,8 @@ class Bench {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
            (model_.out.empty() || model_.out.front().frame > done_next_)) {
-      done_cycles_.push_back(cycle_);
+      bool cut = static_cast<int64_t>(done_next_) == cut_done_frame_;
+      done_cycles_.push_back(cut ? cut_done_cycle_ : cycle_);
       done_next_++;
     }
   }
@@ -1340,7 +1450,8 @@ bool Bench::drain() {
     bool done = video_->idle() && mem_->idle() && mask_port_->idle() && !apb_->busy() &&
                 !irq_busy_;
     if (compare) {
-      done = done && !model_.beats_pending() && model_.out.empty() &&
+      compare_output();
+      done = done && !model_.beats_pending() && output_settled() &&
              observed_.empty() && !model_.writes_pending() &&
              dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
     }
@@ -1357,6 +1468,11 @@ bool Bench::drain() {
   uint64_t beats = sink_->beats;
   for (int index = 0; index < 2000; index++) tick();
   if (sink_->beats != beats) fail("output beats after the last frame");
+  compare_output();
+  if (compare && output_settled()) {
+    if (!model_.out.empty()) cut_done_frame_ = static_cast<int64_t>(model_.out.front().frame);
+    model_.out.clear();
+  }
   return quiet();
 }
 
@@ -1497,6 +1613,8 @@ void Bench::final_checks() {
               cycle_, sink_->beats, sink_->lines.size(), model_.checked_records,
               gain_reads_.size(), gain_checks);
   std::printf("  output rate per line: average %.4f, lowest %.4f pixels per clock\n", average, worst);
+  std::printf("  output stream: %s in model frames, %" PRIu64 " cut model frames compared\n",
+              model_.video_input ? "input pixels" : "blender", cut_frames_);
   std::printf("  model reads: bursts %" PRIu64 ", most outstanding %zu; writes: bursts %" PRIu64
               ", most outstanding %zu\n",
               mem_->counters().ar_bursts, mem_->counters().rd_outstanding_max,

@@ -5,14 +5,10 @@
 #include <string>
 #include <vector>
 
+#include "egb_mask_class.h"
 #include "egb_model.h"
 
 namespace egb {
-
-// egb_mask_pix_t class codes
-constexpr uint32_t kClassBg = 0;
-constexpr uint32_t kClassFg = 1;
-constexpr uint32_t kClassShadow = 2;
 
 // settings that the blender copies at the first result of a frame
 struct DenoiseConfig {

@@ -5,13 +5,11 @@
 #include <cstdint>
 #include <vector>
 
+#include "egb_mask_class.h"
 #include "egb_reg_model.h"
 
 namespace egb {
 
-constexpr uint32_t kClassBg = 0;
-constexpr uint32_t kClassFg = 1;
-constexpr uint32_t kClassShadow = 2;
 constexpr uint32_t kMaskWordBytes = 16;
 constexpr uint32_t kMaskWordPixels = 64;
 constexpr uint32_t kTilePixels = 64;

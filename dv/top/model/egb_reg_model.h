@@ -92,6 +92,7 @@ struct FrameConfig {
   uint32_t shadow_hi = 0;
   uint32_t shadow_chroma = 0;
   bool morph_5x5 = false;
+  uint32_t denoise_strength = 0;
   uint64_t mask_base[2] = {};
   uint64_t tile_base[2] = {};
   uint32_t mask_stride = 0;
@@ -270,6 +271,7 @@ class RegModel {
                      (regs.at(kRegModelBaseLo) & 0xFFFFFFC0u);
     cfg.morph_5x5 = (mode >> 2) & 1;
     cfg.shadow_en = (mode >> 1) & 1;
+    cfg.denoise_strength = (mode >> 8) & 0xF;
     uint32_t shadow = regs.at(kRegShadow);
     cfg.shadow_lo = shadow & 0xFF;
     cfg.shadow_hi = (shadow >> 8) & 0xFF;

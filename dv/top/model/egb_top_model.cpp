@@ -1,7 +1,11 @@
 #include "egb_top_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
+
+#include "egb_denoise_model.h"
+#include "egb_mask_model.h"
 
 namespace egb {
 
@@ -44,6 +48,7 @@ void TopModel::reset() {
   y_ = 0;
   seq_ = 0;
   epoch_first_ = next_frame_;
+  released_next_ = next_frame_;
   first_model_ = true;
   last_bypass_ = false;
   zone_carry_ = 0;
@@ -101,6 +106,7 @@ void TopModel::advance() {
       progress = true;
     }
   }
+  release();
   // retire frames that have nothing left to answer
   while (!frames_.empty()) {
     Frame& front = frames_.front();
@@ -241,6 +247,7 @@ void TopModel::produce(uint32_t luma, uint32_t chroma, bool pad) {
   pixel.pad = pad;
   frame.pixels.push_back(pixel);
 
+  if (!frame.bypass && !video_input) return;
   OutBeat beat;
   beat.data = (luma & 0x3FF) | ((chroma & 0x3FF) << 10);
   beat.user = x_ == 0 && y_ == 0;
@@ -248,7 +255,8 @@ void TopModel::produce(uint32_t luma, uint32_t chroma, bool pad) {
   beat.frame = frame.number;
   beat.x = x_;
   beat.y = y_;
-  out.push_back(beat);
+  beat.width = width;
+  frame.video.push_back(beat);
 
   if (x_ == width - 1 && !frame.bypass) {
     for (int zone = 0; zone < kZones; zone++) {
@@ -266,19 +274,22 @@ void TopModel::end_frame(bool cut) {
   frame.cut = cut;
   open_ = false;
   frames_ended_++;
+  bool input_video = frame.bypass || video_input;
   if (cut) {
     const Pixel& last = frame.pixels.back();
     frame.cut_line = last.x == width - 1 ? last.y + 1 : last.y;
-    for (uint32_t x = last.x + 1; x < width; x++) {
+    for (uint32_t x = last.x + 1; x < width && input_video; x++) {
       OutBeat beat;
       beat.data = kVoidLuma | (kVoidChroma << 10);
       beat.last = x == width - 1;
       beat.frame = frame.number;
       beat.x = x;
       beat.y = last.y;
-      out.push_back(beat);
+      beat.width = width;
+      frame.video.push_back(beat);
     }
   }
+  if (input_video) frame.video_done = true;
   if (!frame.bypass) zone_carry_ = frame.zone_pending & ~frame.zone_passed;
 }
 
@@ -355,12 +366,15 @@ PairOut TopModel::engine_pair(Frame& frame, uint64_t pair) {
     PixelIn pixels[2] = {pixel_in(frame, even),
                          pixel_in(frame, frame.pixels[2 * pair + 1])};
     result = process_pair(cfg, pixels, fetched, err, gain);
+    frame.results.push_back(result.res[0]);
+    frame.results.push_back(result.res[1]);
     tracker_.feed(result.trk[0]);
     tracker_.feed(result.trk[1]);
     if (on_pair) on_pair(frame.number, cfg, pixels, 2, pair, result, gain);
   } else {
     PixelIn pixel = pixel_in(frame, even);
     result = process_half_pair(cfg, pixel, fetched, err, gain);
+    frame.results.push_back(result.res[0]);
     tracker_.feed(result.trk[0]);
     if (on_pair) on_pair(frame.number, cfg, &pixel, 1, pair, result, gain);
   }
@@ -376,9 +390,83 @@ void TopModel::engine_end(Frame& frame) {
     tracker_.feed(cut_sample(marker));
   }
   frame.engine_done = true;
+  if (!video_input) blend(frame);
   if (on_engine_end) on_engine_end(frame.number, frame.cut, frame.pixels.size());
   gain_after[frame.number] = tracker_.gain();
   model_frames_done_++;
+}
+
+// output video
+
+// shadow classes, morphology and blender of a model frame. A cut frame gets
+// the beats of the most classes the chain can pass before its marker, since
+// the shadow classifier holds W + 1 pixels and the morphology its window.
+void TopModel::blend(Frame& frame) {
+  const FrameConfig& cfg = frame.cfg;
+  uint32_t width = cfg.engine.width;
+  uint32_t height = cfg.engine.height;
+  uint64_t total = static_cast<uint64_t>(width) * height;
+  uint64_t received = frame.results.size();
+  frame.video_done = true;
+
+  std::vector<ShadowInput> pixels(total);
+  std::vector<uint8_t> near(received, 0);
+  for (uint64_t n = 0; n < received && n < total; n++) {
+    const Result& result = frame.results[n];
+    ShadowInput& pixel = pixels[n];
+    pixel.pad = result.pad;
+    pixel.fg = result.fg && !result.pad;
+    pixel.luma = result.luma;
+    pixel.chroma = result.chroma;
+    pixel.mu_rank0 = result.mu_rank0;
+    pixel.cmu = n % width % 2 ? result.cmu_cr : result.cmu_cb;
+    near[n] = result.near_rank0;
+  }
+  uint32_t k = cfg.morph_5x5 ? 5 : 3;
+  std::vector<uint8_t> classes = mask_classes(morph_input(cfg, pixels), width, height, k);
+  if (frame.cut) {
+    uint64_t shadow_sent = received > width + 1 ? received - width - 1 : 0;
+    uint64_t reach = sendable_pixels(width, height, k, shadow_sent);
+    classes.resize(std::min(reach, shadow_sent));
+  }
+
+  DenoiseConfig blend_cfg;
+  blend_cfg.width = width;
+  blend_cfg.height = height;
+  blend_cfg.color = cfg.engine.color;
+  blend_cfg.strength = cfg.denoise_strength;
+  DenoiseFrame sent = denoise_frame(blend_cfg, frame.results, near, classes, frame.cut);
+  if (!sent.error.empty()) {
+    error("frame " + std::to_string(frame.number) + ": blender model: " + sent.error);
+    return;
+  }
+  for (uint64_t index = 0; index < sent.beats.size(); index++) {
+    const VideoBeat& video = sent.beats[index];
+    OutBeat beat;
+    beat.data = (video.luma & 0x3FF) | ((video.chroma & 0x3FF) << 10);
+    beat.user = video.user;
+    beat.last = video.last;
+    beat.frame = frame.number;
+    beat.x = static_cast<uint32_t>(index % width);
+    beat.y = static_cast<uint32_t>(index / width);
+    beat.width = width;
+    beat.cut = frame.cut;
+    beat.fill = video.fill;
+    frame.video.push_back(beat);
+  }
+}
+
+// beats go out in frame order, whichever frame's output was formed first
+void TopModel::release() {
+  for (Frame& frame : frames_) {
+    if (frame.number < released_next_) continue;
+    while (!frame.video.empty()) {
+      out.push_back(frame.video.front());
+      frame.video.pop_front();
+    }
+    if (!frame.video_done) break;
+    released_next_ = frame.number + 1;
+  }
 }
 
 bool TopModel::write_record(uint64_t addr, const Bits256& data) {

@@ -30,6 +30,11 @@ struct OutBeat {
   uint64_t frame = 0;
   uint32_t x = 0;
   uint32_t y = 0;
+  uint32_t width = 0;
+  // a cut model frame sends a prefix of these beats, ending with the line it
+  // completes; fill marks the completion beyond the longest prefix
+  bool cut = false;
+  bool fill = false;
 };
 
 // block-level transaction model: frame controller, line map, zones, engine,
@@ -52,6 +57,9 @@ class TopModel {
   // of a model frame with the number of pixels it produced
   std::function<void(uint64_t frame, const FrameConfig& cfg)> on_frame_start;
   std::function<void(uint64_t frame, bool cut, uint64_t pixels)> on_engine_end;
+
+  // model frames send their input pixels instead of the blender's output
+  bool video_input = false;
 
   TopModel();
 
@@ -91,6 +99,8 @@ class TopModel {
   uint64_t frames_ended() const { return frames_ended_; }
   uint64_t commits_pending() const { return commits_.size(); }
   uint64_t model_frames_checked() const { return model_frames_done_; }
+  // a started frame has beats still to be put into out
+  bool video_pending() const { return released_next_ < next_frame_; }
   // frame number of each started frame in this reset epoch
   uint64_t first_frame_of_epoch() const { return epoch_first_; }
 
@@ -122,6 +132,10 @@ class TopModel {
     bool engine_done = false;
     std::vector<uint32_t> line_acks;
     std::vector<uint8_t> line_error;
+    // output side
+    std::vector<Result> results;
+    std::deque<OutBeat> video;
+    bool video_done = false;
   };
 
   struct Pending {
@@ -143,6 +157,8 @@ class TopModel {
   void start_frame(const FrameConfig& cfg, bool held);
   void end_frame(bool cut);
   void produce(uint32_t luma, uint32_t chroma, bool pad);
+  void blend(Frame& frame);
+  void release();
   bool step_memory();
   bool write_record(uint64_t addr, const Bits256& data);
   void response(const std::vector<uint64_t>& addrs, uint32_t resp);
@@ -166,6 +182,7 @@ class TopModel {
   uint32_t seq_ = 0;
   uint64_t next_frame_ = 0;
   uint64_t frames_ended_ = 0;
+  uint64_t released_next_ = 0;
   uint64_t epoch_first_ = 0;
   bool first_model_ = true;
   bool last_bypass_ = false;
