@@ -1,12 +1,72 @@
 The mask leaves the engine as one foreground bit per pixel. It passes through
 the shadow classifier, the mask morphology and the zone and tile statistics
-with the mask writer, in that order, while the denoise blender works on the
-video. Until the denoise blender exists, the output stream carries the input
-pixels, delayed, and padding pixels as described in `Video streams and
-frames`_.
+with the mask writer, in that order. The denoise blender takes the same
+engine results and the morphology's clean classes, and its output is the
+video of every model frame on ``m_axis_video``.
 
 Bypass frames produce no engine results and therefore never reach the
 chain. The chain sees model frames only, mono and color alike.
+
+Chain entry and forks
+~~~~~~~~~~~~~~~~~~~~~
+
+The chain entry (``egb_stats_fork``) pushes every engine result and cut
+marker into two queues of ``OUT_CREDITS`` entries, one toward the shadow
+classifier and one toward the denoise blender, and each queue is emptied by
+its own unit. The engine gets a credit back (``out_eng_credit``) once both
+queues have freed the entry. The two units therefore never drift apart by
+more than ``OUT_CREDITS`` results.
+
+The queues keep only the fields that their unit reads. ``x`` and ``line``
+are counted again at each queue's output, a cut marker carries them as zero,
+and every field that is not kept reaches the unit as zero. While a queue is
+empty, its output beat is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Queue
+     - Fields kept
+   * - shadow classifier
+     - ``cut``, ``sof``, ``eol``, ``eof``, ``parity``, ``pad``, ``fg``,
+       ``mu_rank0``, ``cmu_cb``, ``cmu_cr``, ``luma``, ``chroma``
+   * - denoise blender
+     - ``cut``, ``sof``, ``eol``, ``eof``, ``parity``, ``pad``, ``matched``,
+       ``near_rank0``, ``confidence``, ``luma``, ``chroma``, one mean and one
+       chroma mean
+
+The blender reads ``mu_rank0`` only when ``near_rank0`` is set and
+``mu_match`` only when it is not, and of the two chroma means only that of
+the pixel's own channel. Its queue keeps just the mean it reads, which it
+sends in both ``mu_match`` and ``mu_rank0``, and the chroma mean of the
+pixel's channel (``cmu_cb`` for an even x, ``cmu_cr`` for an odd x), which it
+sends in both ``cmu_cb`` and ``cmu_cr``.
+
+The mask fork (``egb_mask_fork``) sends each beat of the morphology's output
+to both the statistics and the blender. Each output is valid while the
+morphology's beat is valid and that output has not yet taken it, and the
+morphology's beat is taken in the clock in which the second of the two
+outputs takes it. Neither output waits for the other, except that the next
+beat appears only when both have taken the current one.
+
+A class leaves the morphology only after the results of more than five
+further lines of its frame have entered the shadow classifier (one line and
+a pixel in the classifier, 2k-2 lines and columns in the morphology), or
+after the frame's last result. The classifier's queue runs at most
+``OUT_CREDITS`` results ahead of the blender's, so from the minimum width of
+64 on, the classes never reach the blender ahead of the results they depend
+on (Denoise blender, Cut frames).
+
+The shadow classifier, the morphology, the statistics and the blender copy
+the snapshot slot of a frame's parity when they take the frame's first beat,
+and the engine rewrites that slot when it starts the frame two later. The
+snapshot hold (``egb_stats_gate``) therefore holds the first pixel of a frame
+at the engine's input while two frames have entered the engine whose first
+beat the statistics unit has not yet taken (``stats_gate_start``), or two
+whose first result the blender has not yet taken (``denoise_gate_start``).
+The statistics unit is the last of the three units on the mask path, so its
+count covers the classifier and the morphology.
 
 Mask classes
 ~~~~~~~~~~~~

@@ -650,17 +650,6 @@ so a tile row fits 128 bytes).
      - logic
      - a model frame closed at the writeback and written here (pulse)
 
-The chain entry (``egb_stats_fork``) takes every engine result that enters the
-output stage into a FIFO of ``OUT_CREDITS`` entries, and returns
-``out_eng_credit`` to the engine once both the output stage and the chain
-have freed the entry. The FIFO keeps ``cut``, ``sof``, ``eol``, ``eof``,
-``parity``, ``pad``, ``fg``, ``mu_rank0``, ``cmu_cb``, ``cmu_cr``, ``luma``
-and ``chroma``. ``x`` and ``line`` are counted again at its output, a cut
-beat carries them as zero, and the other fields reach the shadow classifier
-as zero.
-
-The shadow classifier, the morphology and the statistics copy the snapshot
-slot of a frame's parity when they take its first beat, and the engine rewrites that slot when it
-starts the frame two later. The top level therefore holds the first pixel of
-a frame at the engine's input while two frames have entered the engine whose
-first beat the statistics unit has not yet taken.
+The chain entry that feeds the shadow classifier, and the hold of a frame's
+first pixel that keeps the snapshot slots from being rewritten too early,
+are described under Post-engine chain, Chain entry and forks.

@@ -3,9 +3,10 @@ Video streams and frames
 
 The frame controller writes every input beat into a 4,096-pixel FIFO, reads
 the FIFO in order, and builds frames of exactly the active width times the
-active height, padding included. Each pixel goes to the engine, or in full
-bypass straight to the output stage, which sends one output beat per pixel in
-the same order. The width ``W`` and height ``H`` of a frame are ``cfg.width``
+active height, padding included. Each pixel goes to the engine, whose results
+the denoise blender turns into the output video, or in full bypass straight
+to the output stage. Either sends one output beat per pixel in the same
+order. The width ``W`` and height ``H`` of a frame are ``cfg.width``
 and ``cfg.height`` of the configuration committed at its start.
 
 Input stream
@@ -288,7 +289,8 @@ In a bypass frame the controller applies the same line and frame rules and
 sends its pixels straight to the output stage. Neither AXI port is used, and
 the line map, the zone resets and the tracker are left alone. A bypass frame,
 and the first model frame after a run of bypass frames, wait before their
-first pixel until the engine and the output stage are empty and FRAME_DONE
+first pixel until the engine, the denoise blender and the output stage are
+empty and FRAME_DONE
 has been raised for every earlier frame, so that no model write is
 outstanding. The first model frame after a bypass run invalidates the model.
 
@@ -299,17 +301,25 @@ Every produced pixel, padding included, gives one output beat, in order. The
 beat carries ``tuser`` on pixel ``(0, 0)`` and ``tlast`` on pixel
 ``x = W-1``. ``tdata`` has Y in bits 9:0 and C in bits 19:10, and bits 23:20
 are zero. Padding is sent as Y = ``VOID_LUMA`` (64) and C = ``VOID_CHROMA``
-(512). Any other pixel is sent with the Y and C of its input beat unchanged,
-in model frames as in bypass frames. The output honours
-``m_axis_video_tready`` and keeps ``tvalid`` and every other signal stable
-until the beat is taken. Back-pressure that lasts long enough fills the input
-FIFO and then causes overflow.
+(512).
 
-When a frame is cut in the middle of a line, the output stage completes that
-line to ``x = W-1`` with padding, the last beat with ``tlast``, before the
-first beat of the next frame. A cut at a line boundary adds nothing. Every
-output line therefore has exactly ``W`` beats, and a cut frame has fewer than
-``H`` lines. The completion beats raise no SHORT_LINE.
+In a model frame the beats are the output of the denoise blender, whose
+values, cut frames and timing are given under Post-engine chain, Denoise
+blender. In a bypass frame the output stage sends every pixel that is not
+padding with the Y and C of its input beat unchanged. The two never share
+the port, because a bypass frame starts only after every earlier frame is
+done and a model frame after a bypass frame only once the output stage is
+empty. The output honours ``m_axis_video_tready`` and keeps ``tvalid`` and
+every other signal stable until the beat is taken. Back-pressure that lasts
+long enough fills the input FIFO and then causes overflow.
+
+When a bypass frame is cut in the middle of a line, the output stage
+completes that line to ``x = W-1`` with padding, the last beat with
+``tlast``, before the first beat of the next frame. A cut at a line boundary
+adds nothing. A cut model frame sends the pixels that the blender combined
+before the cut and completes an open line the same way. Every output line
+therefore has exactly ``W`` beats, and a cut frame has fewer than ``H``
+lines. The completion beats raise no SHORT_LINE.
 
 Frame done
 ~~~~~~~~~~
@@ -320,7 +330,9 @@ for a model frame, the writeback has closed the frame with every write
 response received and every mask and tile write of the frame has its
 response. A bypass frame needs only its output. The last output beat
 is the end of frame beat of a complete frame and the last beat, completion
-included, of a cut frame.
+included, of a cut frame. In a model frame it comes from the denoise
+blender. A cut frame that sends no beat has its output done once every beat
+of the earlier frames has been taken.
 
 Reset of the video path
 ~~~~~~~~~~~~~~~~~~~~~~~
