@@ -4,13 +4,13 @@ Microarchitecture
 Eggplant-BGS takes the ISP's 4:2:2 stream at one pixel per clock, reads each
 pixel pair's mixture record from DRAM a line ahead, classifies and updates the
 pixel in a fixed-latency engine, writes the record back in place and sends the
-pixel on to the output stream. Everything runs on one clock (``clk``) with one
+pixel through the denoise blender to the output stream. Everything runs on one clock (``clk``) with one
 active-low asynchronous reset (``rst_n``), released through ``egb_reset_sync``.
 There are no clock-domain crossings.
 
 ::
 
-  s_axis_video -> frame_ctrl (FIFO, checks, line map, zones) -> engine -> out -> m_axis_video
+  s_axis_video -> frame_ctrl (FIFO, checks, line map, zones) -> engine -> chain entry
                      |   ^ line done          |    ^    |  \
                      |   |                    |    |    |   +-> tracker (gain for next frame)
    apb -> regs <-----+   |           records  |    |    v
@@ -19,8 +19,12 @@ There are no clock-domain crossings.
            |                                  |    |     | fence
            |                      m_axi_model AR/R -> fetch
            |
-           | zone counts     engine results -> chain entry -> shadow -> morph -> stats -> m_axi_mask AW/W/B
-           +-------------------------------------------------------------+
+           | zone counts   chain entry -> shadow -> morph -> mask fork -> stats -> m_axi_mask AW/W/B
+           +------------------- | ------------------------------ | ---------+
+                                |                                v
+                                +-----------------------------> denoise -> port mux -> m_axis_video
+                                                                               ^
+                                                 frame_ctrl (bypass) -> out ---+
 
 Units
 -----
@@ -58,16 +62,17 @@ Units
        watermark
    * - ``egb_out``
      - output stage
-     - chain entry FIFO, cut-line completion, bypass mux, AXI4-Stream manager
-       with a skid buffer
+     - bypass frames to the output port, cut-line completion, a two-entry
+       skid buffer
    * - ``egb_regs``
      - register file
      - APB4 subordinate, shadow and active copies, commit at start of frame,
        interrupt status and enable, error counters, gain readback
    * - ``egb_stats_fork``
      - chain entry
-     - second FIFO of ``OUT_CREDITS`` results toward the mask chain, class
-       conversion, engine credit once both FIFOs freed an entry
+     - two FIFOs of ``OUT_CREDITS`` results, toward the shadow classifier and
+       the denoise blender, positions counted again behind them, engine
+       credit once both FIFOs freed an entry
    * - ``egb_shadow``
      - shadow classifier
      - shadow class of foreground pixels from the luma ratio and chroma
@@ -75,6 +80,15 @@ Units
    * - ``egb_morph``
      - mask morphology
      - opening and closing of the mask, 3x3 or 5x5
+   * - ``egb_mask_fork``
+     - mask fork
+     - the morphology's output to the statistics and the denoise blender,
+       each beat taken by both
+   * - ``egb_denoise``
+     - denoise blender
+     - background and spatial candidates of every pixel, delay line, choice
+       and feathering by clean class, output line buffer, the output port in
+       model frames
    * - ``egb_stats``
      - zone and tile statistics
      - mask line packing, tile counts per 64x64 tile, zone counts with the
@@ -87,7 +101,7 @@ Units
    * - ``egb_stats_gate``
      - snapshot hold
      - holds a frame's first pixel at the engine input while two frames are
-       ahead of the statistics unit
+       ahead of the statistics unit or of the denoise blender
 
 Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``,
 FIFOs through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every
@@ -104,11 +118,12 @@ snapshot of a parity into its own slot when it issues the first pixel of that
 frame, and it never issues a start of frame of parity ``p`` while a beat of
 parity ``p`` is still in its pipeline. The writeback and the tracker copy the
 engine's slot (``eng_snap``) when they take the first record or sample of a
-frame. The shadow classifier, the morphology and the statistics copy the
-engine's slot when they take the first beat of a frame. Because they can lag
-the engine by more than a frame when frames are short, the engine's input
-holds the first pixel of a frame while two frames have entered the engine
-whose first beat the statistics unit has not taken (``egb_stats_gate``).
+frame. The shadow classifier, the morphology, the statistics and the denoise
+blender copy the engine's slot when they take the first beat of a frame.
+Because they can lag the engine by more than a frame when frames are short,
+the engine's input holds the first pixel of a frame while two frames have
+entered the engine whose first beat the statistics unit, or the blender, has
+not taken (``egb_stats_gate``).
 
 The snapshot carries the frame sequence number (``seq``, 8 bits, incremented
 per frame), ``invalidate`` (every line of the map was set at this commit) and
@@ -163,29 +178,32 @@ record per pair, or a cut marker. The writeback returns ``wb_eng_credit`` per
 buffer entry freed and starts with ``WB_CREDITS`` entries. The engine spends
 one credit when it issues the even pixel of a pair or a cut marker.
 
-Engine to output stage
-~~~~~~~~~~~~~~~~~~~~~~
+Engine to chain entry
+~~~~~~~~~~~~~~~~~~~~~
 
 ``eng_out_valid`` and ``eng_out_result`` (``egb_result_t``), with no ready.
 One result per pixel, or a cut marker whose ``x`` holds the frame width. The
 engine starts with ``OUT_CREDITS`` and gets one back for every result that
-both the output stage and the mask chain have taken (see Mask chain).
+both the shadow classifier and the denoise blender have taken from the chain
+entry.
 
-Mask chain
-~~~~~~~~~~
+Post-engine chain
+~~~~~~~~~~~~~~~~~
 
-``egb_stats_fork`` pushes every result that enters the output stage into its
-own FIFO, keeping the fields that the shadow classifier reads, and returns
-``out_eng_credit`` to the engine once both FIFOs freed the entry.
-``fork_shadow_valid``, ``shadow_fork_ready`` and ``fork_shadow_result`` feed
-the shadow classifier, whose ``egb_class_t`` beats feed the morphology
-(``shadow_morph_valid``, ``morph_shadow_ready``, ``shadow_morph_pix``). The
-morphology's ``morph_stats_valid``,
-``stats_morph_ready`` and ``morph_stats_pix`` (``egb_mask_pix_t``) feed the
-statistics. The writeback's ``wb_fc_closed`` pulse passes through the
-statistics unit, which forwards it to the frame controller once the same
-frame's mask and tile writes have their responses too, so FRAME_DONE covers
-both ports.
+``egb_stats_fork`` pushes every result into two FIFOs, keeping in each the
+fields that its unit reads, and returns ``out_eng_credit`` to the engine once
+both FIFOs freed the entry. ``fork_shadow_valid``, ``shadow_fork_ready`` and
+``fork_shadow_result`` feed the shadow classifier, whose ``egb_class_t``
+beats feed the morphology (``shadow_morph_valid``, ``morph_shadow_ready``,
+``shadow_morph_pix``). ``fork_denoise_valid``, ``denoise_fork_ready`` and
+``fork_denoise_result`` feed the blender's result side. The morphology's
+``egb_mask_pix_t`` beats (``morph_mask_valid``, ``mask_morph_ready``,
+``morph_mask_pix``) enter ``egb_mask_fork``, which hands each of them to the
+statistics (``mask_stats_*``) and to the blender's class side
+(``mask_denoise_*``) and lets it go once both have taken it. The writeback's
+``wb_fc_closed`` pulse passes through the statistics unit, which forwards it
+to the frame controller once the same frame's mask and tile writes have their
+responses too, so FRAME_DONE covers both ports.
 
 Engine and tracker
 ~~~~~~~~~~~~~~~~~~
@@ -214,9 +232,13 @@ Output stage and frame controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fc_out_valid``, ``fc_out_ready`` and ``fc_out_pix`` (``egb_pix_t``) carry
-bypass frames. ``out_fc_idle`` is high when the output stage holds nothing;
-``eng_fc_idle`` when the engine pipeline is empty. ``out_fc_eof`` pulses when
-the last beat of a frame leaves the port.
+bypass frames. ``m_axis_video`` is driven by the blender in model frames and
+by the output stage in bypass frames: ``tvalid`` is the OR of the two, the
+other signals come from whichever has ``tvalid`` set, and both see
+``m_axis_video_tready``. The frame controller keeps the two apart in time.
+``out_fc_idle`` is high when both the output stage and the blender hold
+nothing, ``eng_fc_idle`` when the engine pipeline is empty. ``out_fc_eof``
+pulses when the last beat of a frame leaves the port, from either unit.
 
 Events
 ~~~~~~
@@ -247,9 +269,12 @@ Pipelines and latencies
        it. There are 29 stage registers after issue. No multiply, add or
        compare feeds another within a stage, and the issue decision reads
        credit and occupancy flags that are formed a clock ahead
-   * - engine to output port
-     - two clocks from the entry FIFO to ``m_axis_video`` through a two-entry
+   * - bypass pixel to output port
+     - two clocks from ``fc_out_pix`` to ``m_axis_video`` through a two-entry
        skid buffer
+   * - engine result to output port
+     - through the chain entry FIFO to the blender, whose output follows the
+       classes, several lines behind the results
    * - tracker
      - six stages from sample to bin. At the end of a frame the fullest bin,
        the majority test and a one-bit-per-clock divider take about 66 clocks
@@ -262,8 +287,8 @@ Credits
 
 The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124.
 Four places are held back because a frame that ends on a half beat leaves one
-record place of its last beat unused. The output stage's entry FIFO holds
-``OUT_CREDITS`` (64) results. The top level passes both values to the engine
+record place of its last beat unused. Each of the two FIFOs of the chain
+entry holds ``OUT_CREDITS`` (64) results. The top level passes both values to the engine
 and to the unit that owns the buffer. Both lie well above what the engine
 pipeline holds itself, which at full rate is one record every second clock
 over its 30 clocks of depth and the results of its first 12 clocks.
@@ -291,8 +316,9 @@ Memories
    * - line map, tracker bins, zone rectangles
      - flops
      -
-   * - chain entry FIFO (64 entries of 60 bits), mask writer buffer (32
-       words of 128 bits), tile counts, zone counts
+   * - chain entry FIFOs (64 entries of 63 bits toward the shadow
+       classifier and 64 of 60 bits toward the blender), mask writer buffer
+       (32 words of 128 bits), tile counts, zone counts
      - flops
      -
 
