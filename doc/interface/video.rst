@@ -74,12 +74,11 @@ frame, which the frame controller issues 56 pixels before the engine finishes
 the previous frame. A deeper engine pipeline raises ``E``, and with it ``O``,
 by the number of stages it adds before the tracker sample. ``C`` is the time
 for which the post-engine chain holds the first pixel of a frame while it
-finishes the previous one (see Post-engine chain, end of frame and
-blanking), at most ``r * W + 400`` clocks for the morphology, with ``r`` 1
-for the 3x3 and 2 for the 5x5 square. That bound is loose for narrow frames.
-With the 3x3 morphology, 64x32 frames at ``h`` = 3 keep the FIFO level
-(``make test-top``), and 3840x32 frames overflow without vertical blanking
-and keep it level with one line (``make test-stress``).
+finishes the previous one: the shadow classifier, the morphology, and the
+result and class sides of the denoise blender. Its bound, and the vertical
+blanking that follows from it for each width, are given under Post-engine
+chain, Denoise blender, Drain and blanking. For every frame size that bound
+exceeds the other two terms, so ``C`` sets the minimum.
 
 The statement holds for every frame size from 64x32 to 3840x2160 under these
 conditions:
@@ -97,24 +96,10 @@ conditions:
   response arrives within 1,000 clocks of its burst's last W beat.
 * ``m_axis_video_tready`` is high.
 
-.. list-table:: Minimum blanking at E = 12, R of at most 118 clocks and the 3x3 morphology
-   :header-rows: 1
-
-   * - Frame
-     - ``h`` with ``v`` = 0
-     - ``v`` with ``h`` = 0
-   * - 64x32, measured
-     - 3
-     - 2
-   * - 3840x32, measured
-     -
-     - 1
-   * - 1920x1080, by the bound on ``C``
-     - 3
-     - 2
-   * - 3840x2160, by the bound on ``C``
-     - 2
-     - 2
+64x32 frames at ``h`` = 3 and ``v`` = 0, which stayed level before the
+denoise blender was connected, now fall behind the input and overflow it,
+because the blender forms the previous frame's last two lines before it
+takes the next frame's first result.
 
 Lines and frames
 ~~~~~~~~~~~~~~~~
