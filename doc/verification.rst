@@ -36,9 +36,12 @@ Models
    * - block transaction model (``dv/top/model``)
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
-       calling the engine and tracker models. It reports a read of a record,
-       and a second write to it, while an earlier write of the record has no
-       response, because the memory shows a write only from its response on.
+       calling the engine and tracker models. The output of a model frame is
+       the denoise blender model's video on the engine model's results and
+       the mask model's clean classes, and a bypass frame sends its input
+       pixels. It reports a read of a record, and a second write to it,
+       while an earlier write of the record has no response, because the
+       memory shows a write only from its response on.
    * - shadow classifier model (``dv/top/model/egb_shadow_model.cpp``)
      - the classes of one frame from its engine results and settings, written
        from `Shadow classifier` by an engineer who read neither the RTL nor
@@ -71,9 +74,8 @@ Models
        candidates, feather weights, blend and cut-frame output from the rules
        of `Denoise blender`, used by the blender's own testbench. It was
        written by the blender's designer, so a misreading of the
-       specification shared by both would pass. The block model written by a
-       verifier is the independent check once the blender is connected at
-       the top.
+       specification shared by both would pass. The block model, written by
+       a verifier, is the independent check at the top (``test-top``).
    * - morphology reference (``dv/morph/morph_ref.py``)
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
@@ -249,6 +251,22 @@ Each case file names its scene, configuration, injected faults and the
 checks that apply. The runner reads ``dv/top/KNOWN_FAILING``, where a case
 that is expected to fail is listed with its reason. Such a case still runs and
 its result is printed.
+
+Every case compares the output stream with the block model beat by beat
+(data, ``tuser`` and ``tlast``). A complete model frame must match the
+blender model's output on every pixel. A cut model frame sends only the
+pairs that the blender combined before the class marker, and how many that
+is depends on how far the chain had got. The harness therefore accepts any
+prefix of whole pairs up to the most that the shadow classifier's one-line
+delay, the morphology window and the blender's alignment rule let through,
+followed by padding beats (Y = 64, C = 512) to the end of the open line.
+Every beat sent must equal the model's, and the cut frame's output ends
+where the next frame's ``tuser`` appears, which no later line of the cut
+frame carries. Bypass frames must match their input pixels, with padding
+as video black and the completion of a cut line. The harness option
+``--video input`` (``run_cases.py --video input`` or the case key
+``video: input``) compares model frames with their input pixels instead,
+the stream of the block before the blender was connected.
 
 The mask port of every case is served by a 16-byte write-only memory with a
 latency of 8 to 40 clocks per burst and 30% ready deassertion on AW and W and

@@ -135,6 +135,17 @@ $(TOP_BUILD)/shadow_edges.txt: dv/shadow/shadow_ref.py
 	mkdir -p $(TOP_BUILD)
 	python3 dv/shadow/shadow_ref.py --out $@ --seed 12 --edges
 
+# the output stream checker on made-up frames, cut frames included
+$(TOP_BUILD)/video_check_test: dv/top/video_check_test.cpp $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)
+	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/video_check_test.cpp
+
+.PHONY: test-video-check
+test-video-check: $(TOP_BUILD)/video_check_test
+	$(TOP_BUILD)/video_check_test
+
+TEST_TARGETS += test-video-check
+
 .PHONY: test-mask-model test-mask-scipy
 test-mask-model: $(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_check_test \
     $(TOP_BUILD)/mask_shadow_cross $(TOP_BUILD)/shadow_cross.txt $(TOP_BUILD)/shadow_edges.txt

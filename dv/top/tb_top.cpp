@@ -22,6 +22,7 @@
 #include "scene_file.h"
 #include "stream_sink.h"
 #include "verilated.h"
+#include "video_check.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
@@ -176,6 +177,7 @@ class Bench {
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
     model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
+    hook_video_check();
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
     if (test.has("mask_fg")) hook_mask();
@@ -581,61 +583,22 @@ class Bench {
       model_.out.clear();
       return;
     }
-    while (!observed_.empty() && !model_.out.empty()) {
-      const StreamBeat& seen = observed_.front();
-      const OutBeat& expected = model_.out.front();
-      if (expected.frame != cut_frame_) {
-        cut_frame_ = expected.frame;
-        cut_padding_ = false;
-        cut_closed_ = false;
-        if (expected.cut) cut_frames_++;
-      }
-      if (expected.cut && expected.x == 0) {
-        bool ended = seen.user || cut_closed_;
-        if (expected.y == 0) {
-          int started = cut_frame_started();
-          if (started < 0) break;
-          ended = started == 0;
-        }
-        if (ended) {
-          drop_cut_frame();
-          continue;
-        }
-      }
-      bool match = same_beat(seen, expected);
-      if (expected.cut) {
-        if (cut_padding_ || expected.fill) {
-          match = padding_beat(seen, expected);
-          cut_padding_ = true;
-        } else if (!match && expected.x > 0 && padding_beat(seen, expected)) {
-          match = true;
-          cut_padding_ = true;
-        }
-        if (expected.last) cut_closed_ = cut_padding_;
-      }
-      if (!match) {
-        if (output_errors_++ < 5) {
-          char text[200];
-          std::snprintf(text, sizeof text,
-                        "output frame %" PRIu64 "%s (%u,%u): seen data 0x%06x user %d last %d,"
-                        " expected 0x%06x user %d last %d",
-                        expected.frame, expected.cut ? " (cut)" : "", expected.x, expected.y,
-                        seen.data, seen.user, seen.last,
-                        cut_padding_ ? kPaddingData : expected.data, expected.user,
-                        expected.last);
-          fail(text);
-        }
-      }
-      last_output_cycle_ = seen.cycle;
+    video_check_.compare(observed_, model_.out);
+  }
+
+  void hook_video_check() {
+    video_check_.fail = [this](const std::string& text) { fail(text); };
+    video_check_.more_output = [this] {
+      return !video_->idle() || model_.beats_pending() || model_.video_pending();
+    };
+    video_check_.on_beat = [this](const StreamBeat& seen, const OutBeat& expected) {
       note_output(seen, expected);
       if (seen.user) {
         backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
                            static_cast<int64_t>(output_beats_));
       }
       output_beats_++;
-      observed_.pop_front();
-      model_.out.pop_front();
-    }
+    };
   }
 
   void handle_status(uint32_t status) {
@@ -659,74 +622,7 @@ class Bench {
     }
   }
 
-  static constexpr uint32_t kPaddingData = kVoidLuma | (kVoidChroma << 10);
-
-  static bool same_beat(const StreamBeat& seen, const OutBeat& expected) {
-    return seen.data == expected.data && seen.user == expected.user && seen.last == expected.last;
-  }
-
-  static bool padding_beat(const StreamBeat& seen, const OutBeat& expected) {
-    return seen.data == kPaddingData && !seen.user && seen.last == expected.last;
-  }
-
-  // more frames can still reach the output
-  bool more_output() const {
-    return !video_->idle() || model_.beats_pending() || model_.video_pending();
-  }
-
-  // A cut model frame sends whole lines and the next frame starts with tuser,
-  // which no later line of the cut frame carries. Only its first beat can be
-  // the next frame's first as well, and then the line starts decide. Returns 1
-  // when the cut frame sent beats, 0 when it sent none, -1 while undecided.
-  int cut_frame_started() const {
-    const OutBeat& first = model_.out.front();
-    const StreamBeat& seen = observed_.front();
-    if (!same_beat(seen, first)) return 0;
-    const OutBeat* next = nullptr;
-    uint64_t beats = 0;
-    for (const OutBeat& beat : model_.out) {
-      if (beat.frame != first.frame) {
-        next = &beat;
-        break;
-      }
-      beats++;
-    }
-    if (!next) return more_output() ? -1 : 1;
-    if (!same_beat(seen, *next)) return 1;
-    uint64_t lines = beats / first.width;
-    for (uint64_t line = 1; line <= lines; line++) {
-      uint64_t at = line * first.width;
-      if (at >= observed_.size()) return -1;
-      if (observed_[at].user) return 1;
-    }
-    return observed_.size() > beats ? 0 : -1;
-  }
-
-  void drop_cut_frame() {
-    uint64_t frame = model_.out.front().frame;
-    while (!model_.out.empty() && model_.out.front().frame == frame) model_.out.pop_front();
-    cut_done_frame_ = static_cast<int64_t>(frame);
-    cut_done_cycle_ = last_output_cycle_;
-    cut_padding_ = false;
-    cut_closed_ = false;
-  }
-
-  // the model's output is complete, apart from lines that a cut frame at the
-  // end of the run did not send
-  bool output_settled() const {
-    if (model_.out.empty()) return true;
-    const OutBeat& front = model_.out.front();
-    if (!front.cut || front.x != 0 || !observed_.empty() || more_output()) return false;
-    return model_.out.back().frame == front.frame;
-  }
-
-  uint64_t cut_frame_ = UINT64_MAX;
-  bool cut_padding_ = false;
-  bool cut_closed_ = false;
-  uint64_t cut_frames_ = 0;
-  int64_t cut_done_frame_ = -1;
-  uint64_t cut_done_cycle_ = 0;
-  uint64_t last_output_cycle_ = 0;
+  VideoCheck video_check_;
 
   // FRAME_DONE has no counter, so two frames that end within a few clocks of
   // each other set IRQ_STATUS once. The harness notes when the model has each
@@ -735,8 +631,8 @@ class Bench {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
            (model_.out.empty() || model_.out.front().frame > done_next_)) {
-      bool cut = static_cast<int64_t>(done_next_) == cut_done_frame_;
-      done_cycles_.push_back(cut ? cut_done_cycle_ : cycle_);
+      bool cut = static_cast<int64_t>(done_next_) == video_check_.cut_done_frame();
+      done_cycles_.push_back(cut ? video_check_.cut_done_cycle() : cycle_);
       done_next_++;
     }
   }
@@ -1202,7 +1098,6 @@ class Bench {
   uint64_t release_cycles_ = 0;
   uint64_t reset_errors_ = 0;
   uint64_t tready_errors_ = 0;
-  uint64_t output_errors_ = 0;
   uint64_t output_beats_ = 0;
   bool irq_busy_ = false;
   uint64_t starts_seen_ = 0;
@@ -1451,7 +1346,7 @@ bool Bench::drain() {
                 !irq_busy_;
     if (compare) {
       compare_output();
-      done = done && !model_.beats_pending() && output_settled() &&
+      done = done && !model_.beats_pending() && video_check_.settled(observed_, model_.out) &&
              observed_.empty() && !model_.writes_pending() &&
              dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
     }
@@ -1469,10 +1364,7 @@ bool Bench::drain() {
   for (int index = 0; index < 2000; index++) tick();
   if (sink_->beats != beats) fail("output beats after the last frame");
   compare_output();
-  if (compare && output_settled()) {
-    if (!model_.out.empty()) cut_done_frame_ = static_cast<int64_t>(model_.out.front().frame);
-    model_.out.clear();
-  }
+  if (compare) video_check_.finish(observed_, model_.out);
   return quiet();
 }
 
@@ -1614,7 +1506,7 @@ void Bench::final_checks() {
               gain_reads_.size(), gain_checks);
   std::printf("  output rate per line: average %.4f, lowest %.4f pixels per clock\n", average, worst);
   std::printf("  output stream: %s in model frames, %" PRIu64 " cut model frames compared\n",
-              model_.video_input ? "input pixels" : "blender", cut_frames_);
+              model_.video_input ? "input pixels" : "blender", video_check_.cut_frames());
   std::printf("  model reads: bursts %" PRIu64 ", most outstanding %zu; writes: bursts %" PRIu64
               ", most outstanding %zu\n",
               mem_->counters().ar_bursts, mem_->counters().rd_outstanding_max,
