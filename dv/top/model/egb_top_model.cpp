@@ -247,16 +247,17 @@ void TopModel::produce(uint32_t luma, uint32_t chroma, bool pad) {
   pixel.pad = pad;
   frame.pixels.push_back(pixel);
 
-  if (!frame.bypass && !video_input) return;
-  OutBeat beat;
-  beat.data = (luma & 0x3FF) | ((chroma & 0x3FF) << 10);
-  beat.user = x_ == 0 && y_ == 0;
-  beat.last = x_ == width - 1;
-  beat.frame = frame.number;
-  beat.x = x_;
-  beat.y = y_;
-  beat.width = width;
-  frame.video.push_back(beat);
+  if (frame.bypass || video_input) {
+    OutBeat beat;
+    beat.data = (luma & 0x3FF) | ((chroma & 0x3FF) << 10);
+    beat.user = x_ == 0 && y_ == 0;
+    beat.last = x_ == width - 1;
+    beat.frame = frame.number;
+    beat.x = x_;
+    beat.y = y_;
+    beat.width = width;
+    frame.video.push_back(beat);
+  }
 
   if (x_ == width - 1 && !frame.bypass) {
     for (int zone = 0; zone < kZones; zone++) {
