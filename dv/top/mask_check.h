@@ -190,7 +190,18 @@ class MaskCheck {
     }
   }
 
+  // The block has drained, so every frame has raised FRAME_DONE. A merged
+  // FRAME_DONE leaves the numbering short, and the last frames are then
+  // compared without their FRAME_DONE timing.
   void final_checks() {
+    for (auto& item : frames_) {
+      Frame& frame = item.second;
+      if (frame.bypass || frame.dropped || !frame.ended || frame.done_seen) continue;
+      frame.done_seen = true;
+      frame.done_assumed = true;
+      frame.done_cycle = UINT64_MAX;
+      assumed_++;
+    }
     dirty_ = true;
     poll();
     uint64_t left = 0;
@@ -211,8 +222,10 @@ class MaskCheck {
     if (compared_complete_ + compared_cut_ == 0) fail("no frame compared on the mask port");
     if (stray_) fail(std::to_string(stray_) + " mask bursts outside every frame's image and table");
     std::printf("  mask check: %" PRIu64 " complete and %" PRIu64 " cut frames compared, %" PRIu64
-                " bursts, %" PRIu64 " bytes; %" PRIu64 " frames dropped by reset\n",
-                compared_complete_, compared_cut_, bursts_checked_, bytes_checked_, dropped_);
+                " bursts, %" PRIu64 " bytes; %" PRIu64 " frames dropped by reset, %" PRIu64
+                " compared after the run without their FRAME_DONE\n",
+                compared_complete_, compared_cut_, bursts_checked_, bytes_checked_, dropped_,
+                assumed_);
     std::printf("  mask check: %zu zone bank reads compared (%" PRIu64 " repeated on a swap,"
                 " %" PRIu64 " foreground pixels in all), largest gap from the last mask"
                 " response to FRAME_DONE seen %" PRIu64 " cycles\n",
@@ -233,6 +246,7 @@ class MaskCheck {
     bool cut = false;
     uint64_t produced = 0;
     bool done_seen = false;
+    bool done_assumed = false;
     uint64_t done_cycle = 0;
     bool evaluated = false;
     bool dropped = false;
@@ -290,7 +304,20 @@ class MaskCheck {
     bool row;
     uint32_t index, word;
     if (!locate(frame.geometry, addr, row, index, word)) return false;
+    if (frame.ended && frame.cut) {
+      // a cut frame writes no line past its last sendable pixel, and nothing
+      // without one, so a merged FRAME_DONE cannot leave it open to later bursts
+      uint64_t reach = cut_reach(frame);
+      if (reach == 0) return false;
+      uint32_t last_line = static_cast<uint32_t>((reach - 1) / frame.geometry.width);
+      if (index > (row ? last_line / kTilePixels : last_line)) return false;
+    }
     return !frame.words.count(addr);
+  }
+
+  // the most pixels the morphology can pass of a cut frame
+  static uint64_t cut_reach(const Frame& frame) {
+    return sendable_pixels(frame.geometry.width, frame.geometry.height, frame.k, frame.produced);
   }
 
   // writes of one frame follow those of the frame before, so a burst goes to
@@ -456,7 +483,7 @@ class MaskCheck {
         break;
       }
     }
-    if (!frame.bursts.empty()) {
+    if (!frame.bursts.empty() && !frame.done_assumed) {
       uint64_t gap = frame.done_cycle - frame.last_b_cycle;
       done_gap_ = std::max(done_gap_, gap);
       if (max_done_gap_checked() && gap > max_done_gap) {
@@ -611,6 +638,7 @@ class MaskCheck {
   uint64_t strobe_errors_ = 0;
   uint64_t stray_ = 0;
   uint64_t dropped_ = 0;
+  uint64_t assumed_ = 0;
   uint64_t retried_ = 0;
   uint64_t zone_errors_ = 0;
   uint64_t compared_complete_ = 0;

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -176,7 +177,10 @@ class Bench {
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
-    model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
+    model_.on_retire = [this](uint64_t frame) {
+      retired_next_ = frame + 1;
+      retire_cycles_[frame] = cycle_;
+    };
     hook_video_check();
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
@@ -631,11 +635,23 @@ class Bench {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
            (model_.out.empty() || model_.out.front().frame > done_next_)) {
-      bool cut = static_cast<int64_t>(done_next_) == video_check_.cut_done_frame();
-      done_cycles_.push_back(cut ? video_check_.cut_done_cycle() : cycle_);
+      // the end of a cut frame's output is found only at the next frame's
+      // first beat, so it and the frames without beats behind it are done
+      // from its last beat on, once their writes were answered
+      uint64_t cycle = cycle_;
+      int64_t cut = video_check_.cut_done_frame();
+      if (cut >= 0 && static_cast<int64_t>(done_next_) >= cut &&
+          video_check_.cut_frames_ended() != cut_ends_seen_) {
+        cycle = std::max(video_check_.cut_done_cycle(), retire_cycles_[done_next_]);
+      }
+      done_cycles_.push_back(cycle);
       done_next_++;
     }
+    cut_ends_seen_ = video_check_.cut_frames_ended();
   }
+
+  std::map<uint64_t, uint64_t> retire_cycles_;
+  uint64_t cut_ends_seen_ = 0;
 
   uint64_t merged_dones() const {
     uint64_t merged = 0;

@@ -96,6 +96,7 @@ class VideoCheck {
   // the last cut frame whose end was found, and the cycle of its last beat
   int64_t cut_done_frame() const { return cut_done_frame_; }
   uint64_t cut_done_cycle() const { return cut_done_cycle_; }
+  uint64_t cut_frames_ended() const { return cut_frames_ended_; }
 
  private:
   static bool same_beat(const StreamBeat& seen, const OutBeat& want) {
@@ -140,6 +141,7 @@ class VideoCheck {
     while (!expected.empty() && expected.front().frame == frame) expected.pop_front();
     cut_done_frame_ = static_cast<int64_t>(frame);
     cut_done_cycle_ = last_cycle_;
+    cut_frames_ended_++;
     padding_ = false;
     closed_ = false;
   }
@@ -151,6 +153,7 @@ class VideoCheck {
   uint64_t cut_frames_ = 0;
   int64_t cut_done_frame_ = -1;
   uint64_t cut_done_cycle_ = 0;
+  uint64_t cut_frames_ended_ = 0;
   uint64_t last_cycle_ = 0;
 };
 
