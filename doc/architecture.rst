@@ -373,9 +373,11 @@ sums and rounding. A cut pair makes it discard candidates up to the end
 marker and then send the completion of an open line. ``egb_denoise_out`` packs
 eleven beats to a word, each line from a new word, into 704 words (three
 fakeram7_256x256), and starts a line only when the word holding its
-``tlast`` has been written.
+``tlast`` has been written. Its reads run three words ahead of the port,
+because the last word of a line can hold a single beat (W = 3840) and a
+shallower queue then leaves a gap between lines.
 
 ``make synth-unit UNIT=egb_denoise`` meets 360 MHz at the slow corner with
-237 ps to spare by the layout estimate, with 44,826 cells, 10,697 registers,
+125 ps to spare by the layout estimate, with 44,544 cells, 10,950 registers,
 34 fakeram7_256x256 and two fakeram7_128x64. Its latest path runs from the
-read pointer of the pair queue to the delay line's write slot.
+result input's delay of 700 ps to the window's pair register.

@@ -28,6 +28,8 @@ module egb_denoise_out
   localparam int unsigned WORDS_W = $clog2(RAM_DEPTH + 1);
   localparam int unsigned LINES_W = WORDS_W;
   localparam int unsigned ROOM_MARGIN = 4;
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [OUT_INDEX_W-1:0] INDEX_LAST = OUT_INDEX_W'(OUT_BEATS - 1);
 
   typedef egb_denoise_beat_t [OUT_BEATS-1:0] word_t;
@@ -47,8 +49,9 @@ module egb_denoise_out
   logic [ADDR_W-1:0] rd_ptr_q;
   logic rd_req;
   logic rd_inflight_q;
-  logic [1:0] queue_count_q;
-  word_t queue_q[2];
+  logic [QUEUE_W-1:0] queue_count_q;
+  logic [QUEUE_W-1:0] queue_fill;
+  word_t queue_q[QUEUE_DEPTH];
   logic queue_pop;
   logic ram_req;
   logic [ADDR_W-1:0] ram_addr;
@@ -102,7 +105,7 @@ module egb_denoise_out
       lines_ready_q <= lines_ready_q + LINES_W'(wr_valid_q && wr_tlast_q)
           - LINES_W'(take && head.tlast);
       rd_inflight_q <= rd_req;
-      queue_count_q <= queue_count_q + 2'(rd_inflight_q) - 2'(queue_pop);
+      queue_count_q <= queue_count_q + QUEUE_W'(rd_inflight_q) - QUEUE_W'(queue_pop);
       if (take) begin
         index_q   <= queue_pop ? '0 : index_q + 1'b1;
         in_line_q <= !head.tlast;
@@ -111,9 +114,10 @@ module egb_denoise_out
     end
   end
 
-  // reads run up to two words ahead, writes take the port first
+  // Reads run three words ahead, because the last word of a line can hold a single beat and a
+  // read takes two clocks, or three behind a write, to reach the queue.
   assign rd_req = !wr_valid_q && (ram_words_q != '0)
-      && ((32'(queue_count_q) + 32'(rd_inflight_q)) < 2);
+      && ((32'(queue_count_q) + 32'(rd_inflight_q)) < QUEUE_DEPTH);
   assign ram_req = wr_valid_q || rd_req;
   assign ram_addr = wr_valid_q ? wr_ptr_q : rd_ptr_q;
 
@@ -129,15 +133,14 @@ module egb_denoise_out
       .rdata(ram_rdata)
   );
 
+  assign queue_fill = queue_count_q - QUEUE_W'(queue_pop);
+
   always_ff @(posedge clk) begin
-    if (queue_pop) begin
-      queue_q[0] <= queue_q[1];
-    end
-    if (rd_inflight_q) begin
-      if ((queue_count_q == 2'd0) || ((queue_count_q == 2'd1) && queue_pop)) begin
-        queue_q[0] <= ram_rdata;
-      end else begin
-        queue_q[1] <= ram_rdata;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (rd_inflight_q && (queue_fill == QUEUE_W'(entry))) begin
+        queue_q[entry] <= ram_rdata;
+      end else if (queue_pop && (entry < QUEUE_DEPTH - 1)) begin
+        queue_q[entry] <= queue_q[entry+1];
       end
     end
   end

@@ -674,8 +674,10 @@ The unit starts an output line only when it holds every beat of it, the
 completion beats of a cut frame included. Once the first beat of a line has
 been sent, every further beat of that line is valid in the clock after the
 previous one was taken, so the line goes out at one pixel per clock whenever
-``m_axis_video_tready`` is high. The output line buffer holds more than two
-lines of ``MAX_WIDTH`` beats, so the next line is formed while one is sent.
+``m_axis_video_tready`` is high. A line that is held whole when the last beat
+of the line before it is taken has its first beat valid in the next clock.
+The output line buffer holds more than two lines of ``MAX_WIDTH`` beats, so
+the next line is formed while one is sent.
 
 ``denoise_fc_eof`` pulses for one clock when the last beat of a frame has
 been taken: the ``eof`` beat of a complete frame, or the last beat of a cut

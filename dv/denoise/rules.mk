@@ -36,7 +36,7 @@ endef
 $(foreach set,$(DENOISE_SETS),$(eval $(call DENOISE_SET,$(subst :, ,$(set)))))
 
 # runs of one size for the drain and hold-off figures, width:height:count
-DENOISE_TIMING_RUNS := 3840:32:2,3840:33:1,130:33:3,64:32:3
+DENOISE_TIMING_RUNS := 3840:32:2,3840:33:1,3840:128:1,130:33:3,64:32:3
 
 $(DENOISE_BUILD)/timing.txt: dv/denoise/denoise_ref.py
 	mkdir -p $(DENOISE_BUILD)
