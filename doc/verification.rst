@@ -163,7 +163,9 @@ Testbenches
        strength 0, 7 and 15, mono and color, random valid and ready on both
        inputs and on the port, classes held back only by the results they
        depend on, cut frames whose output ends at the start, middle and end
-       of a line or before the first pixel, back-to-back frames, a check in
+       of a line or before the first pixel, runs of cut frames back to back
+       whose results stop before the first candidate and that have no class,
+       back-to-back frames, one ``denoise_fc_eof`` per frame, a check in
        every clock that a started line goes on at one pixel per clock, the
        ``denoise_gate_start`` pulse checked in every clock against the
        frame's first result beat (``sof`` or a cut marker with no pixel),

@@ -274,9 +274,11 @@ def cut_points(rng, width, height):
 
 def write_edge_cases(out, rng):
     """Cuts that end the output at the start, middle and end of a line, each followed by a
-    complete frame."""
+    complete frame, and runs of cut frames back to back."""
     for width, height in ((64, 32), (130, 33)):
         cases = [(0, 0), (5 * width, 0)]
+        # results cut before the first candidate, or at it, and no class
+        cases += [(1, 0), (width + 23, 0), (2 * width + 2, 0), (2 * width + 3, 0)]
         for line in (3, 7):
             for combined in (line * width, line * width + 2 * (width // 4), line * width + width - 2):
                 mask_cut = combined + width + 2
@@ -288,6 +290,14 @@ def write_edge_cases(out, rng):
             write_frame(out, frame, result_cut, mask_cut)
             frame = random_frame(rng, width, height, (number + 1) % 2, 15 - strength)
             write_frame(out, frame, -1, -1)
+        # cut frames back to back, the first ending in an open line, the others without a class
+        mask_cut = 4 * width + width // 2 + 2
+        runs = [[(mask_cut + width + 31, mask_cut), (width + 23, 0), (1, 0), (2 * width + 3, 0)],
+                [(7 * width, 5 * width + 2), (2 * width + 2, 0), (width + 23, 0)]]
+        for number, run in enumerate(runs):
+            for result_cut, mask_cut in run + [(-1, -1)]:
+                frame = random_frame(rng, width, height, number % 2, (0, 7, 15)[number % 3])
+                write_frame(out, frame, result_cut, mask_cut)
 
 
 def main():
