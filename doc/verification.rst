@@ -171,12 +171,13 @@ Testbenches
        frame's first result beat (``sof`` or a cut marker with no pixel),
        and the `Denoise blender` figures of Drain and blanking measured
        between takes on runs of complete frames at widths 64, 130 and 3840
-       (heights 32, 33 and 128) with every input and the port always ready: last result to the next
-       frame's first result (2W + 32), last class to the clock the next
-       frame's first class can be taken (W + 32), and last class to the
-       ``eof`` beat with the previous frame's output finished (2W + 64). A
-       run fails when a figure is exceeded or when it measured none. The
-       largest values seen are 2W + 19, W + 5 and 2W + 21
+       (heights 32, 33 and 128) with every input and the port always
+       ready: last result to the next frame's first result (2W + 32), last
+       class to the clock the next frame's first class can be taken
+       (W + 32), and last class to the ``eof`` beat with the previous
+       frame's output finished (2W + 64). A run fails when a figure is
+       exceeded or when it measured none. The largest values seen are
+       2W + 19, W + 5 and 2W + 21
    * - ``test-denoise-model``
      - denoise blender
      - the designer's testbench with expected video from the denoise blender
