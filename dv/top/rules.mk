@@ -1,7 +1,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SCENES := $(TOP_BUILD)/scenes
 TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
-  dv/top/model/egb_mask_model.cpp \
+  dv/top/model/egb_mask_model.cpp dv/top/model/egb_denoise_model.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
   dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
@@ -134,6 +134,17 @@ $(TOP_BUILD)/shadow_cross.txt: dv/shadow/shadow_ref.py
 $(TOP_BUILD)/shadow_edges.txt: dv/shadow/shadow_ref.py
 	mkdir -p $(TOP_BUILD)
 	python3 dv/shadow/shadow_ref.py --out $@ --seed 12 --edges
+
+# the output stream checker on made-up frames, cut frames included
+$(TOP_BUILD)/video_check_test: dv/top/video_check_test.cpp $(TOP_HEADERS)
+	mkdir -p $(TOP_BUILD)
+	$(CXX) $(TOP_CFLAGS) -o $@ dv/top/video_check_test.cpp
+
+.PHONY: test-video-check
+test-video-check: $(TOP_BUILD)/video_check_test
+	$(TOP_BUILD)/video_check_test
+
+TEST_TARGETS += test-video-check
 
 .PHONY: test-mask-model test-mask-scipy
 test-mask-model: $(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_check_test \

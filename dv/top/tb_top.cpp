@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -22,6 +23,7 @@
 #include "scene_file.h"
 #include "stream_sink.h"
 #include "verilated.h"
+#include "video_check.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
@@ -161,12 +163,25 @@ class Bench {
     }
     max_cycles_ = static_cast<uint64_t>(test.number("max_cycles", 3000000));
     compare_ = test.number("compare", 1) != 0;
+    std::string video_path = test.get("video");
+    for (int index = 1; index + 1 < argc; index++) {
+      if (std::string(argv[index]) == "--video") video_path = argv[index + 1];
+    }
+    if (video_path == "input") {
+      model_.video_input = true;
+    } else if (!video_path.empty() && video_path != "denoise") {
+      fail("video must be denoise or input");
+    }
     timing_.hblank = static_cast<uint32_t>(test.number("hblank", 16));
     timing_.vblank_lines = static_cast<uint32_t>(test.number("vblank", 4));
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
-    model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
+    model_.on_retire = [this](uint64_t frame) {
+      retired_next_ = frame + 1;
+      retire_cycles_[frame] = cycle_;
+    };
+    hook_video_check();
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
     if (test.has("mask_fg")) hook_mask();
@@ -572,30 +587,22 @@ class Bench {
       model_.out.clear();
       return;
     }
-    while (!observed_.empty() && !model_.out.empty()) {
-      const StreamBeat& seen = observed_.front();
-      const OutBeat& expected = model_.out.front();
-      if (seen.data != expected.data || seen.user != expected.user ||
-          seen.last != expected.last) {
-        if (output_errors_++ < 5) {
-          char text[200];
-          std::snprintf(text, sizeof text,
-                        "output frame %" PRIu64 " (%u,%u): seen data 0x%06x user %d last %d,"
-                        " expected 0x%06x user %d last %d",
-                        expected.frame, expected.x, expected.y, seen.data, seen.user,
-                        seen.last, expected.data, expected.user, expected.last);
-          fail(text);
-        }
-      }
+    video_check_.compare(observed_, model_.out);
+  }
+
+  void hook_video_check() {
+    video_check_.fail = [this](const std::string& text) { fail(text); };
+    video_check_.more_output = [this] {
+      return !video_->idle() || model_.beats_pending() || model_.video_pending();
+    };
+    video_check_.on_beat = [this](const StreamBeat& seen, const OutBeat& expected) {
       note_output(seen, expected);
       if (seen.user) {
         backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
                            static_cast<int64_t>(output_beats_));
       }
       output_beats_++;
-      observed_.pop_front();
-      model_.out.pop_front();
-    }
+    };
   }
 
   void handle_status(uint32_t status) {
@@ -619,6 +626,8 @@ class Bench {
     }
   }
 
+  VideoCheck video_check_;
+
   // FRAME_DONE has no counter, so two frames that end within a few clocks of
   // each other set IRQ_STATUS once. The harness notes when the model has each
   // frame done and allows one lost count per such pair.
@@ -626,10 +635,23 @@ class Bench {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
            (model_.out.empty() || model_.out.front().frame > done_next_)) {
-      done_cycles_.push_back(cycle_);
+      // the end of a cut frame's output is found only at the next frame's
+      // first beat, so it and the frames without beats behind it are done
+      // from its last beat on, once their writes were answered
+      uint64_t cycle = cycle_;
+      int64_t cut = video_check_.cut_done_frame();
+      if (cut >= 0 && static_cast<int64_t>(done_next_) >= cut &&
+          video_check_.cut_frames_ended() != cut_ends_seen_) {
+        cycle = std::max(video_check_.cut_done_cycle(), retire_cycles_[done_next_]);
+      }
+      done_cycles_.push_back(cycle);
       done_next_++;
     }
+    cut_ends_seen_ = video_check_.cut_frames_ended();
   }
+
+  std::map<uint64_t, uint64_t> retire_cycles_;
+  uint64_t cut_ends_seen_ = 0;
 
   uint64_t merged_dones() const {
     uint64_t merged = 0;
@@ -1092,7 +1114,6 @@ class Bench {
   uint64_t release_cycles_ = 0;
   uint64_t reset_errors_ = 0;
   uint64_t tready_errors_ = 0;
-  uint64_t output_errors_ = 0;
   uint64_t output_beats_ = 0;
   bool irq_busy_ = false;
   uint64_t starts_seen_ = 0;
@@ -1340,7 +1361,8 @@ bool Bench::drain() {
     bool done = video_->idle() && mem_->idle() && mask_port_->idle() && !apb_->busy() &&
                 !irq_busy_;
     if (compare) {
-      done = done && !model_.beats_pending() && model_.out.empty() &&
+      compare_output();
+      done = done && !model_.beats_pending() && video_check_.settled(observed_, model_.out) &&
              observed_.empty() && !model_.writes_pending() &&
              dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
     }
@@ -1357,6 +1379,8 @@ bool Bench::drain() {
   uint64_t beats = sink_->beats;
   for (int index = 0; index < 2000; index++) tick();
   if (sink_->beats != beats) fail("output beats after the last frame");
+  compare_output();
+  if (compare) video_check_.finish(observed_, model_.out);
   return quiet();
 }
 
@@ -1497,6 +1521,8 @@ void Bench::final_checks() {
               cycle_, sink_->beats, sink_->lines.size(), model_.checked_records,
               gain_reads_.size(), gain_checks);
   std::printf("  output rate per line: average %.4f, lowest %.4f pixels per clock\n", average, worst);
+  std::printf("  output stream: %s in model frames, %" PRIu64 " cut model frames compared\n",
+              model_.video_input ? "input pixels" : "blender", video_check_.cut_frames());
   std::printf("  model reads: bursts %" PRIu64 ", most outstanding %zu; writes: bursts %" PRIu64
               ", most outstanding %zu\n",
               mem_->counters().ar_bursts, mem_->counters().rd_outstanding_max,
