@@ -238,6 +238,15 @@ Testbenches
        classifier's NumPy reference on 28 frames with ratios on the window
        limits; the mask checker fed with the model's own writes (must pass)
        and with nine planted faults (each must fail)
+   * - ``test-video-check``
+     - output stream checker
+     - the harness's stream comparison on made-up frames: every even prefix
+       of a cut frame, up to its longest, with and without a next frame
+       whose first beat equals the cut frame's, must pass, and nine planted
+       faults must fail (a prefix past the longest, a whole extra line, a
+       wrong value, an odd prefix, a pixel after the padding, ``tlast``
+       missing on the completion, ``tuser`` inside the cut frame, a line
+       after the completion and a short complete frame)
    * - ``test-mask-scipy``
      - whole block
      - the ``top_mask_*`` cases with the morphology input and the written
@@ -263,7 +272,10 @@ followed by padding beats (Y = 64, C = 512) to the end of the open line.
 Every beat sent must equal the model's, and the cut frame's output ends
 where the next frame's ``tuser`` appears, which no later line of the cut
 frame carries. Bypass frames must match their input pixels, with padding
-as video black and the completion of a cut line. The harness option
+as video black and the completion of a cut line. A cut frame and the frames
+without output behind it count as done from the cut frame's last beat on,
+once their writes were answered, for the allowance of merged FRAME_DONE
+bits. The harness option
 ``--video input`` (``run_cases.py --video input`` or the case key
 ``video: input``) compares model frames with their input pixels instead,
 the stream of the block before the blender was connected.
@@ -279,9 +291,12 @@ strobes set), the memory words that the frame wrote last, the zone bank
 (ZONE_FRAME, the 16 counts, ZONE_FRAME again) after every FRAME_DONE, and
 requires every mask response of a frame before its FRAME_DONE. A burst
 belongs to the oldest open model frame whose mask image or tile table holds
-its first word and has not yet been written there. A cut frame passes when
-its writes equal those of some prefix of the frame that ends within the
-pixels the morphology could send, that is those whose every input within
+its first word and has not yet been written there, but never to a cut frame
+past the last line that its morphology could send, nor to a cut frame that
+could send nothing. A frame whose FRAME_DONE the count leaves out after a
+merged bit is compared once the block has drained, without the FRAME_DONE
+timing check. A cut frame passes when its writes equal those of some prefix
+of the frame that ends within the pixels the morphology could send, that is those whose every input within
 ``2k-2`` rows and columns arrived (the shadow window needs one more, so the
 bound is loose by a row with the classifier in the chain). A frame still in flight at a reset is not
 compared. Error responses are injected by burst number, and each adds one to
@@ -497,9 +512,9 @@ release. They are kept here so that they are written with those units.
 
 * A thin bright strap over a converged background under 5x5 morphology must
   stay visible in the denoised output, and the output noise on converged
-  background at alpha 1/32 must lie within 1.5 dB of the EMA floor, checked
-  at the top once the blender is connected. Both are measured on the models
-  (``strap-model``, ``noise-model``).
+  background at alpha 1/32 must lie within 1.5 dB of the EMA floor. Both are
+  measured on the models (``strap-model``, ``noise-model``), and no
+  top-level case measures them on the block yet.
 * The zone bank swap in the cycle of an APB read. The harness reads the bank
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
