@@ -68,6 +68,16 @@ $(eval $(call TOP_SCENE,color_switch_64x32,color_switch,--width 64 --height 32 -
   --noise 0.5 --chroma-noise 0.5 --switch 12 --seed 13))
 $(eval $(call TOP_SCENE,color_light_up_64x32,color_lighting,--width 64 --height 32 --frames 10 \
   --noise 0.5 --chroma-noise 0.5 --step 6:1.3 --seed 14))
+$(eval $(call TOP_SCENE,strap_64x32,strap,--width 64 --height 32 --frames 100 --at 60 \
+  --strap 24 4 --patch 40 8 55 23 --noise 6 --chroma-noise 2 --seed 32))
+
+# noise figure at the top: static scene with 6 LSB of luma and chroma noise and its noise-free
+# planes
+$(TOP_SCENES)/noise_64x32.raw: dv/scenes/static.py dv/scenes/scene_common.py dv/top/rules.mk
+	mkdir -p $(TOP_SCENES)
+	python3 dv/scenes/static.py --out $@ --means $(TOP_SCENES)/noise_64x32.npz --width 64 \
+	  --height 32 --frames 140 --noise 6 --chroma-noise 6 --seed 31
+NOISE_SCENE_FILES := $(TOP_SCENES)/noise_64x32.raw
 
 .PHONY: test-top test-stress accuracy top-scenes top-coverage top-seeds
 top-scenes: $(TOP_SCENE_FILES)
@@ -105,6 +115,19 @@ top-seeds: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 	  $(TOP_CASES)
 
 TEST_TARGETS += test-top
+
+# output noise on converged background at strength 15, at the top and on the models
+NOISE_TOP_CASES := $(sort $(wildcard dv/tests/cases/noise_top_*.case))
+
+.PHONY: noise-top
+noise-top: $(TOP_BUILD)/sim/Vegb_top $(NOISE_SCENE_FILES) $(NOISE_MODEL)
+	@test -n "$(NOISE_TOP_CASES)" || { echo "no noise case"; exit 1; }
+	status=0; \
+	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/noise_logs \
+	  $(NOISE_TOP_CASES) || status=1; \
+	echo "models:"; \
+	$(NOISE_MODEL) --check --noise || status=1; \
+	exit $$status
 
 # the morphology against SciPy: the C++ model on random masks, and the masks
 # that the block wrote in the mask cases

@@ -24,6 +24,12 @@ def known_failing(path):
     return known
 
 
+def video_checks(case):
+    with open(case) as file:
+        return any(line.split("#", 1)[0].partition(":")[0].strip() == "video_check"
+                   for line in file)
+
+
 def main():
     args = argparse.ArgumentParser(description=__doc__)
     args.add_argument("--harness", required=True)
@@ -37,6 +43,8 @@ def main():
                       help="write coverage data beside each log")
     args.add_argument("--mask-dump", action="store_true",
                       help="write the raw and written masks beside each log")
+    args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "video_check.py"),
+                      help="runs a case's video_check lines on its video and mask dumps")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     known = known_failing(opts.known) if opts.known else {}
@@ -49,8 +57,16 @@ def main():
         command = [opts.harness, "--case", case, "--scenes", opts.scenes]
         if opts.coverage:
             command += ["--coverage", os.path.join(opts.logs, name + ".dat")]
-        if opts.mask_dump:
-            command += ["--mask-dump", os.path.join(opts.logs, name + ".mask")]
+        checked = video_checks(case)
+        video = os.path.join(opts.logs, name + ".video")
+        mask = os.path.join(opts.logs, name + ".mask")
+        if opts.mask_dump or checked:
+            command += ["--mask-dump", mask]
+        if checked:
+            command += ["--video-dump", video]
+        for path in (video, mask):
+            if os.path.exists(path):
+                os.remove(path)
         try:
             with open(log, "w") as out:
                 result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -58,6 +74,13 @@ def main():
             status = result.returncode
         except subprocess.TimeoutExpired:
             status = -1
+        if checked and status == 0:
+            with open(log, "a") as out:
+                result = subprocess.run([sys.executable, opts.checker, "--case", case,
+                                         "--scenes", opts.scenes, "--video", video,
+                                         "--mask", mask],
+                                        stdout=out, stderr=subprocess.STDOUT)
+            status = result.returncode
         with open(log) as file:
             text = file.read()
         return name, log, status, text

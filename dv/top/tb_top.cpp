@@ -150,7 +150,10 @@ class Bench {
     sink.tlast = &top_->m_axis_video_tlast;
     sink_.reset(new StreamSink(sink, seed * 13 + 5));
     sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
-    sink_->on_beat = [this](const StreamBeat& beat) { observed_.push_back(beat); };
+    sink_->on_beat = [this](const StreamBeat& beat) {
+      observed_.push_back(beat);
+      dump_video(true, beat.data, beat.user, beat.last);
+    };
 
     std::string scene = test.get("scene");
     if (scene.empty()) {
@@ -184,6 +187,7 @@ class Bench {
 
   ~Bench() {
     top_->final();
+    if (video_dump_) std::fclose(video_dump_);
 #if VM_COVERAGE
     if (!coverage_path_.empty()) context_->coveragep()->write(coverage_path_.c_str());
 #endif
@@ -435,6 +439,12 @@ class Bench {
     if (mask_check_) mask_check_->dump_path = path;
   }
 
+  void set_video_dump(const std::string& path) {
+    if (path.empty()) return;
+    video_dump_ = std::fopen(path.c_str(), "wb");
+    if (!video_dump_) fail("cannot write " + path);
+  }
+
  private:
 
   // accuracy against the double-precision model, over the last frames
@@ -550,7 +560,17 @@ class Bench {
     }
   }
 
+  // every accepted input beat and every output beat, one word each: data in bits 23:0, tuser in
+  // bit 24, tlast in bit 25, bit 31 set on output beats
+  void dump_video(bool output, uint32_t data, bool user, bool last) {
+    if (!video_dump_) return;
+    uint32_t word = (data & 0xFFFFFFu) | (user ? 1u << 24 : 0u) | (last ? 1u << 25 : 0u) |
+                    (output ? 1u << 31 : 0u);
+    std::fwrite(&word, 4, 1, video_dump_);
+  }
+
   void beat_accepted(const VideoBeat& beat) {
+    dump_video(false, beat.data, beat.user, beat.last);
     InBeat in;
     in.data = beat.data;
     in.user = beat.user;
@@ -1072,6 +1092,7 @@ class Bench {
   std::vector<ScheduledFault> faults_;
   VideoTiming timing_;
   std::deque<StreamBeat> observed_;
+  FILE* video_dump_ = nullptr;
   struct GainCheck {
     uint64_t cycle;
     uint64_t frame;
@@ -1165,7 +1186,7 @@ void Bench::write_config(bool first) {
       {"chroma_thresh", kRegChromaThresh, 0, 0x1FFFFF},
       {"track_dead", kRegTrackDead, 0, 0xFFFF},
       {"track_majority", kRegTrackMajority, 0, 0xFF},
-      {"bypass", kRegCtrl, 1, 0x1},
+      {"bypass", kRegCtrl, 1, 0x1},        {"denoise", kRegMode, 8, 0xF},
   };
   std::map<uint32_t, uint32_t> values;
   for (const Key& key : keys) {
@@ -1247,6 +1268,13 @@ void Bench::randomize_mask_config(const std::set<std::string>& fields) {
     return std::uniform_int_distribution<uint32_t>(low, high)(rng_);
   };
   if (fields.count("morph") && draw(0, 1)) write(kRegMode, regs_.read(kRegMode) ^ 0x4u);
+  if (fields.count("shadow_en") && draw(0, 1)) write(kRegMode, regs_.read(kRegMode) ^ 0x2u);
+  if (fields.count("denoise")) {
+    // the ends of the range, where the blend and the filter change form, come up more often
+    static const uint32_t strengths[] = {0, 1, 8, 14, 15};
+    uint32_t strength = draw(0, 1) ? strengths[draw(0, 4)] : draw(0, 15);
+    write(kRegMode, (regs_.read(kRegMode) & ~0xF00u) | (strength << 8));
+  }
   if (!fields.count("mask")) return;
   uint32_t width = regs_.read(kRegFrameSize) & 0xFFF;
   uint32_t words = (width + 63) / 64;
@@ -1666,6 +1694,7 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   std::string coverage;
   std::string mask_dump;
+  std::string video_dump;
   for (int index = 1; index < argc; index++) {
     std::string arg = argv[index];
     if (arg == "--case" && index + 1 < argc) case_path = argv[++index];
@@ -1673,6 +1702,7 @@ int main(int argc, char** argv) {
     else if (arg == "--seed" && index + 1 < argc) seed = static_cast<uint32_t>(std::stoul(argv[++index]));
     else if (arg == "--coverage" && index + 1 < argc) coverage = argv[++index];
     else if (arg == "--mask-dump" && index + 1 < argc) mask_dump = argv[++index];
+    else if (arg == "--video-dump" && index + 1 < argc) video_dump = argv[++index];
   }
   egb::CaseFile test;
   if (case_path.empty() || !test.load(case_path)) {
@@ -1686,6 +1716,7 @@ int main(int argc, char** argv) {
     egb::Bench bench(test, scenes, seed, argc, argv);
     bench.coverage_path_ = coverage;
     bench.set_mask_dump(mask_dump);
+    bench.set_video_dump(video_dump);
     status = bench.failures_ ? 1 : bench.run();
     std::printf("%s: %s\n", case_path.c_str(), status ? "FAIL" : "PASS");
   }
