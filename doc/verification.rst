@@ -227,6 +227,14 @@ Testbenches
      - whole block
      - mean bias and mask disagreement after 300 frames against the double
        model
+   * - ``noise-top``
+     - whole block
+     - the cases of ``dv/tests/cases/noise_top_*.case``: output noise power
+       on background relative to the input's, static 64x32 scene with 6 LSB
+       of luma and chroma noise, alpha 1/32, strength 15, 3x3 morphology,
+       frames 100 to 139 of 140, in mono and color (target within 1.5 dB of
+       10 log10(alpha / (2 - alpha))), followed by the figures of
+       ``noise-model``
    * - ``test-mask-model``
      - mask model
      - the model's morphology and class rule against SciPy on 56 random
@@ -386,6 +394,23 @@ were made before the mask chain was connected at the top.
      - shadow classes on moving shadows in color and mono under both squares,
        and a wide window over walkers with a cut frame. The other mask cases
        run with SHADOW_EN clear.
+   * - ``top_denoise_walkers_*``, ``top_denoise_shadows_*``
+     - walkers and moving shadows with shadow suppression on and off, both
+       squares, strengths 0, 8 and 15, in mono and color, some under output
+       back-pressure or memory latency. At strength 0 every pixel is sent as
+       its input (``identity``), in mono mode every C is sent as its input,
+       and with shadow suppression on every shadow-class pixel is sent within
+       TH of its input
+   * - ``top_denoise_strap_5x5``
+     - a strap four pixels wide at luma 800 and a patch at 0.7 of the
+       background enter a converged background of 500 in frame 60, 5x5
+       morphology, strength 15, shadow suppression on: every strap pixel in
+       every frame from 60 on and every shadow-class pixel is sent within TH
+       (30) of its input
+   * - ``top_denoise_random_chain``, ``top_denoise_random_chain_mono``
+     - SHADOW_EN, MORPH_5X5 and DENOISE redrawn every frame, in mono also
+       COLOR, the frame size and bypass frames, taken at the next start of
+       frame
    * - ``top_left_object``
      - a red box (Cb 480, Cr 700) put down on a grey floor (Cr 512) at the
        reset values of the registers, foreground by luma and then by chroma,
@@ -404,6 +429,33 @@ were made before the mask chain was connected at the top.
        step frame lies within 0x5000 to 0x5600 as in ``top_track_up``, and
        every pixel is background again in the next frame, the chroma offsets
        included
+
+A case with ``video_check`` lines has its accepted input beats, its output
+beats and its written masks dumped, and ``dv/top/video_check.py`` then checks
+the output video against the input and the masks, independently of the block
+model. The case fails when a check fails or cannot run. The checks are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Condition
+   * - ``identity``
+     - every output pixel has the Y and C of its input beat, and a position
+       that no input beat of its line reached is sent as padding (64, 512).
+       With ``plane=chroma`` only C is compared. Used on cases without cut
+       frames
+   * - ``noise from=F means=NAME``
+     - output noise power relative to the input's, both against the scene's
+       noise-free planes, on the pixels that the mask memory holds as
+       background in frames F on, within 1.5 dB of 10 log10(alpha / (2 -
+       alpha))
+   * - ``within from=F columns=X0:X1``
+     - Y, and C in color mode, of every pixel of those columns in frames F on
+       is sent within TH = 2 * strength of its input
+   * - ``within class=shadow``
+     - the same for every pixel that the mask memory holds as shadow
 
 The ``mask_fg`` lines of a case bound the number of foreground pixels in a
 rectangle, frame by frame. The mask is not yet on a port, so the counts come
