@@ -129,6 +129,8 @@ noise-top: $(TOP_BUILD)/sim/Vegb_top $(NOISE_SCENE_FILES) $(NOISE_MODEL)
 	$(NOISE_MODEL) --check --noise || status=1; \
 	exit $$status
 
+TEST_TARGETS += noise-top
+
 # the morphology against SciPy: the C++ model on random masks, and the masks
 # that the block wrote in the mask cases
 MASK_CASES := $(sort $(wildcard dv/tests/cases/top_mask_*.case))
