@@ -412,6 +412,9 @@ were made before the mask chain was connected at the top.
      - SHADOW_EN, MORPH_5X5 and DENOISE redrawn every frame, in mono also
        COLOR, the frame size and bypass frames, taken at the next start of
        frame
+   * - ``top_denoise_random_s0``
+     - strength 0 while SHADOW_EN, MORPH_5X5, COLOR, the frame size and
+       bypass are redrawn every frame: every pixel is sent as its input
    * - ``top_left_object``
      - a red box (Cb 480, Cr 700) put down on a grey floor (Cr 512) at the
        reset values of the registers, foreground by luma and then by chroma,
