@@ -434,8 +434,8 @@ were made before the mask chain was connected at the top.
        every pixel is background again in the next frame, the chroma offsets
        included
 
-A case with ``video_check`` lines has its accepted input beats, its output
-beats and its written masks dumped, and ``dv/top/video_check.py`` then checks
+A case with ``output_check`` lines has its accepted input beats, its output
+beats and its written masks dumped, and ``dv/top/output_checks.py`` then checks
 the output video against the input and the masks, independently of the block
 model. The case fails when a check fails or cannot run. The checks are:
 

@@ -24,9 +24,9 @@ def known_failing(path):
     return known
 
 
-def video_checks(case):
+def output_checks(case):
     with open(case) as file:
-        return any(line.split("#", 1)[0].partition(":")[0].strip() == "video_check"
+        return any(line.split("#", 1)[0].partition(":")[0].strip() == "output_check"
                    for line in file)
 
 
@@ -43,8 +43,8 @@ def main():
                       help="write coverage data beside each log")
     args.add_argument("--mask-dump", action="store_true",
                       help="write the raw and written masks beside each log")
-    args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "video_check.py"),
-                      help="runs a case's video_check lines on its video and mask dumps")
+    args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "output_checks.py"),
+                      help="runs a case's output_check lines on its video and mask dumps")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     known = known_failing(opts.known) if opts.known else {}
@@ -57,7 +57,7 @@ def main():
         command = [opts.harness, "--case", case, "--scenes", opts.scenes]
         if opts.coverage:
             command += ["--coverage", os.path.join(opts.logs, name + ".dat")]
-        checked = video_checks(case)
+        checked = output_checks(case)
         video = os.path.join(opts.logs, name + ".video")
         mask = os.path.join(opts.logs, name + ".mask")
         if opts.mask_dump or checked:

@@ -264,21 +264,21 @@ def main():
     args.add_argument("--mask", default="")
     opts = args.parse_args()
     checker = Checker(opts)
-    checks = checker.keys.get("video_check", [])
+    checks = checker.keys.get("output_check", [])
     if not checks:
-        checker.fail("the case names no video_check")
+        checker.fail("the case names no output_check")
     for text in checks:
         words = text.split()
         options = dict(word.split("=", 1) for word in words[1:] if "=" in word)
         method = {"identity": checker.identity, "noise": checker.noise,
                   "within": checker.within}.get(words[0] if words else "")
         if method is None:
-            checker.fail(f"unknown video_check {text}")
+            checker.fail(f"unknown output_check {text}")
             continue
         method(options)
     for text in checker.errors:
         print(f"ERROR {text}")
-    print(f"video check: {'FAIL' if checker.errors else 'PASS'}")
+    print(f"output check: {'FAIL' if checker.errors else 'PASS'}")
     return 1 if checker.errors else 0
 
 
