@@ -37,14 +37,14 @@ def main():
     args.add_argument("--logs", required=True)
     args.add_argument("--known", default="")
     args.add_argument("--timeout", type=int, default=600)
+    args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "output_checks.py"),
+                      help="runs a case's output_check lines on its video and mask dumps")
     args.add_argument("--jobs", type=int, default=int(os.environ.get("CASE_JOBS", "4")),
                       help="cases run at once (CASE_JOBS, 4 by default)")
     args.add_argument("--coverage", action="store_true",
                       help="write coverage data beside each log")
     args.add_argument("--mask-dump", action="store_true",
                       help="write the raw and written masks beside each log")
-    args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "output_checks.py"),
-                      help="runs a case's output_check lines on its video and mask dumps")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     known = known_failing(opts.known) if opts.known else {}
@@ -57,10 +57,12 @@ def main():
         command = [opts.harness, "--case", case, "--scenes", opts.scenes]
         if opts.coverage:
             command += ["--coverage", os.path.join(opts.logs, name + ".dat")]
+        if opts.mask_dump:
+            command += ["--mask-dump", os.path.join(opts.logs, name + ".mask")]
         checked = output_checks(case)
         video = os.path.join(opts.logs, name + ".video")
         mask = os.path.join(opts.logs, name + ".mask")
-        if opts.mask_dump or checked:
+        if checked and not opts.mask_dump:
             command += ["--mask-dump", mask]
         if checked:
             command += ["--video-dump", video]
