@@ -24,6 +24,12 @@ def known_failing(path):
     return known
 
 
+def output_checks(case):
+    with open(case) as file:
+        return any(line.split("#", 1)[0].partition(":")[0].strip() == "output_check"
+                   for line in file)
+
+
 def main():
     args = argparse.ArgumentParser(description=__doc__)
     args.add_argument("--harness", required=True)
@@ -31,6 +37,8 @@ def main():
     args.add_argument("--logs", required=True)
     args.add_argument("--known", default="")
     args.add_argument("--timeout", type=int, default=600)
+    args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "output_checks.py"),
+                      help="runs a case's output_check lines on its video and mask dumps")
     args.add_argument("--jobs", type=int, default=int(os.environ.get("CASE_JOBS", "4")),
                       help="cases run at once (CASE_JOBS, 4 by default)")
     args.add_argument("--coverage", action="store_true",
@@ -55,6 +63,16 @@ def main():
             command += ["--video", opts.video]
         if opts.mask_dump:
             command += ["--mask-dump", os.path.join(opts.logs, name + ".mask")]
+        checked = output_checks(case)
+        video = os.path.join(opts.logs, name + ".video")
+        mask = os.path.join(opts.logs, name + ".mask")
+        if checked and not opts.mask_dump:
+            command += ["--mask-dump", mask]
+        if checked:
+            command += ["--video-dump", video]
+        for path in (video, mask):
+            if os.path.exists(path):
+                os.remove(path)
         try:
             with open(log, "w") as out:
                 result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -62,6 +80,13 @@ def main():
             status = result.returncode
         except subprocess.TimeoutExpired:
             status = -1
+        if checked and status == 0:
+            with open(log, "a") as out:
+                result = subprocess.run([sys.executable, opts.checker, "--case", case,
+                                         "--scenes", opts.scenes, "--video", video,
+                                         "--mask", mask],
+                                        stdout=out, stderr=subprocess.STDOUT)
+            status = result.returncode
         with open(log) as file:
             text = file.read()
         return name, log, status, text
