@@ -26,10 +26,14 @@ class StreamSink {
     const uint8_t* tlast;
   };
 
+  // ready_clocks counts the clocks with tready high after the first beat, up
+  // to and including the tlast beat
   struct LineRate {
     uint64_t beats = 0;
     uint64_t first = 0;
     uint64_t last = 0;
+    uint64_t ready_clocks = 0;
+    bool interrupted = false;
   };
 
   StreamSink(const Port& port, uint32_t seed) : port_(port), rng_(seed) {
@@ -50,6 +54,7 @@ class StreamSink {
   void before_edge() {
     cycle++;
     bool valid = *port_.tvalid != 0;
+    if (in_line_ && *port_.tready) lines.back().ready_clocks++;
 
     // a beat once offered must stay until taken
     if (held_ && (!valid || *port_.tdata != held_data_ ||
@@ -85,12 +90,16 @@ class StreamSink {
 
   void after_edge() {
     bool ready = stall_percent_ == 0 || (rng_() % 100) >= stall_percent_;
-    *port_.tready = ready;
+    *port_.tready = ready && !blocked;
   }
+
+  // tready held low while set
+  bool blocked = false;
 
   // a reset drops a beat that was offered and not taken
   void reset() {
     held_ = false;
+    if (in_line_) lines.back().interrupted = true;
     in_line_ = false;
   }
 

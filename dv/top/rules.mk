@@ -95,6 +95,14 @@ top-coverage: $(TOP_BUILD)/cov/Vegb_top $(TOP_SCENE_FILES)
 	verilator_coverage --write-info $(TOP_BUILD)/cov/top.info \
 	  $(TOP_BUILD)/cov/logs/*.dat
 
+# the least vertical blanking that keeps the input level, for every entry of
+# the chain's blanking table, outside CI
+BLANK_CASES := $(sort $(wildcard dv/tests/cases/*_blank_chain_*.case))
+.PHONY: blank-sweep
+blank-sweep: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	python3 dv/top/blank_sweep.py --harness $(TOP_BUILD)/sim/Vegb_top \
+	  --scenes $(TOP_SCENES) --logs $(TOP_BUILD)/blank_sweep $(BLANK_CASES)
+
 # every top-level case over many random start seeds, outside CI
 TOP_SEEDS ?= 1-24
 TOP_SEED_JOBS ?= 4

@@ -117,6 +117,7 @@ class Bench {
     model_.garbage = garbage_record;
     hook_memory();
     hook_mask_port();
+    hook_frame_kinds();
 
     ApbDriver::Port apb;
     apb.psel = &top_->apb_psel;
@@ -150,7 +151,14 @@ class Bench {
     sink.tlast = &top_->m_axis_video_tlast;
     sink_.reset(new StreamSink(sink, seed * 13 + 5));
     sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
-    sink_->on_beat = [this](const StreamBeat& beat) { observed_.push_back(beat); };
+    sink_->on_beat = [this](const StreamBeat& beat) {
+      observed_.push_back(beat);
+      // kept without the model comparison too, for the blanking sweep
+      if (beat.user) {
+        backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
+                           static_cast<int64_t>(sink_->beats - 1));
+      }
+    };
 
     std::string scene = test.get("scene");
     if (scene.empty()) {
@@ -418,6 +426,15 @@ class Bench {
     };
   }
 
+  // bypass or model frame, by frame number, for the output line checks
+  void hook_frame_kinds() {
+    auto before = model_.on_frame_start;
+    model_.on_frame_start = [this, before](uint64_t frame, const FrameConfig& cfg) {
+      if (before) before(frame, cfg);
+      frame_bypass_[frame] = cfg.bypass;
+    };
+  }
+
   // installed last, behind the other pair hooks
   void hook_mask_pairs() {
     if (!mask_check_) return;
@@ -551,6 +568,10 @@ class Bench {
   }
 
   void beat_accepted(const VideoBeat& beat) {
+    if (holding_) {
+      held_beats_.push_back(beat);
+      return;
+    }
     InBeat in;
     in.data = beat.data;
     in.user = beat.user;
@@ -588,10 +609,12 @@ class Bench {
         }
       }
       note_output(seen, expected);
-      if (seen.user) {
-        backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
-                           static_cast<int64_t>(output_beats_));
+      if (!out_line_open_) {
+        auto kind = frame_bypass_.find(expected.frame);
+        line_tags_[seen.cycle] = {expected.frame, expected.y,
+                                  kind != frame_bypass_.end() && kind->second};
       }
+      out_line_open_ = !seen.last;
       output_beats_++;
       observed_.pop_front();
       model_.out.pop_front();
@@ -975,6 +998,21 @@ class Bench {
   // input beats inside the block when each output frame starts
   std::vector<int64_t> backlog_;
 
+  // output lines by the cycle of their first beat
+  struct LineTag {
+    uint64_t frame = 0;
+    uint32_t y = 0;
+    bool bypass = false;
+  };
+  std::map<uint64_t, LineTag> line_tags_;
+  std::map<uint64_t, bool> frame_bypass_;
+  bool out_line_open_ = false;
+
+  // input beats held back from the model while the output is blocked
+  bool holding_ = false;
+  std::vector<VideoBeat> held_beats_;
+  uint64_t overflow_dropped_ = 0;
+
   // reset
 
   void apply_reset(uint32_t cycles) {
@@ -991,6 +1029,7 @@ class Bench {
     mem_->reset();
     mask_port_->reset();
     observed_.clear();
+    out_line_open_ = false;
     irq_busy_ = false;
     gain_due_.clear();
     for (uint32_t index = 0; index < cycles; index++) tick();
@@ -1019,6 +1058,8 @@ class Bench {
   VideoFrame next_frame(uint32_t index);
   void parse_fault(const std::string& text);
   bool drain();
+  void overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number);
+  void check_line_rate();
   void final_checks();
   void check_registers();
   void check_backlog();
@@ -1333,6 +1374,43 @@ VideoFrame Bench::next_frame(uint32_t index) {
   return fit_frame(source, cfg.engine.width, cfg.engine.height);
 }
 
+// The output is blocked from an idle block on, and frames are sent until the
+// input FIFO overflows. Once the block has stopped taking beats every further
+// beat is dropped, so the dropped beats are the last ones sent, as many as the
+// OVERFLOW counter rose. The model gets the others.
+void Bench::overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number) {
+  drain();
+  uint32_t before = read(reg_counter(kEvOverflow));
+  sink_->blocked = true;
+  holding_ = true;
+  for (uint32_t index = 0; index < count; index++) {
+    video_->push_frame(next_frame(first + index), timing_, {});
+  }
+  wait_for([this] { return video_->idle(); }, max_cycles_, "the frames sent to a blocked output");
+  uint64_t settle = static_cast<uint64_t>(test_.number("overflow_settle", 5000));
+  uint64_t until = cycle_ + settle;
+  wait_for([this, until] { return cycle_ >= until; }, settle + 1, "the block to settle");
+  uint32_t after = read(reg_counter(kEvOverflow));
+  holding_ = false;
+  uint64_t dropped = after - before;
+  std::printf("  output blocked for frames %u to %u: %zu beats sent, %" PRIu64 " dropped\n",
+              first, first + count - 1, held_beats_.size(), dropped);
+  if (after >= 0xFFFF) fail("OVERFLOW counter saturated in the blocked window");
+  if (dropped == 0) fail("the blocked output caused no overflow");
+  if (dropped > held_beats_.size()) {
+    fail("more beats dropped than sent");
+    dropped = held_beats_.size();
+  }
+  for (size_t index = 0; index + dropped < held_beats_.size(); index++) {
+    beat_accepted(held_beats_[index]);
+  }
+  held_beats_.clear();
+  model_.events[kEvOverflow] += dropped;
+  overflow_dropped_ += dropped;
+  sink_->blocked = false;
+  frame_number = first + count - 1;
+}
+
 bool Bench::drain() {
   bool compare = test_.number("compare", 1) != 0;
   auto quiet = [this, compare] {
@@ -1475,6 +1553,7 @@ void Bench::final_checks() {
   mask_port_->report();
   if (mask_check_) mask_check_->final_checks();
   if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
+  check_line_rate();
 
   // stream rate per line, and the spacing of line ends within a frame
   double worst = 1.0, sum = 0.0;
@@ -1508,6 +1587,77 @@ void Bench::final_checks() {
   if (span_limit && longest > span_limit) {
     fail("an output line took more than " + std::to_string(span_limit) + " clocks");
   }
+}
+
+// Inside a line of a model frame every beat after the first is valid in the
+// clock after the one before was taken, so tready is high in exactly one clock
+// per further beat. Bypass frames follow the input timing and are left out.
+void Bench::check_line_rate() {
+  std::string mode = test_.get("line_rate", "check");
+  bool any_bypass = false, any_model = false;
+  for (const auto& item : frame_bypass_) (item.second ? any_bypass : any_model) = true;
+  uint64_t checked = 0, exempt = 0, unknown = 0, interrupted = 0, slow = 0;
+  double lowest = 2.0;
+  const StreamSink::LineRate* worst = nullptr;
+  LineTag worst_tag;
+  bool worst_known = false;
+  for (const auto& line : sink_->lines) {
+    if (line.interrupted) {
+      interrupted++;
+      continue;
+    }
+    auto found = line_tags_.find(line.first);
+    bool known = found != line_tags_.end();
+    if (known && found->second.bypass) {
+      exempt++;
+      continue;
+    }
+    // without the comparison a line's frame is not known
+    if (!known && any_bypass) {
+      unknown++;
+      continue;
+    }
+    checked++;
+    double rate = static_cast<double>(line.beats) / static_cast<double>(line.ready_clocks + 1);
+    if (rate < lowest) {
+      lowest = rate;
+      worst = &line;
+      worst_known = known;
+      if (known) worst_tag = found->second;
+    }
+    if (line.ready_clocks + 1 > line.beats) {
+      slow++;
+      if (mode == "check" && slow <= 5) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "output line %s%" PRIu64 " line %u: tready high in %" PRIu64
+                      " clocks after its first beat for %" PRIu64 " further beats",
+                      known ? "of frame " : "at cycle ", known ? found->second.frame : line.first,
+                      known ? found->second.y : 0, line.ready_clocks, line.beats - 1);
+        fail(text);
+      }
+    }
+  }
+  std::printf("  output lines of model frames at one pixel per clock: %" PRIu64 " of %" PRIu64
+              " checked; bypass lines exempt (input timing) %" PRIu64 ", not matched to a frame %"
+              PRIu64 ", cut by reset %" PRIu64 "\n",
+              checked - slow, checked, exempt, unknown, interrupted);
+  if (worst) {
+    std::printf("  lowest line rate %.4f beats per ready clock (%" PRIu64 " beats, %" PRIu64
+                " ready clocks after the first)",
+                lowest, worst->beats, worst->ready_clocks);
+    if (worst_known) {
+      std::printf(", frame %" PRIu64 " line %u\n", worst_tag.frame, worst_tag.y);
+    } else {
+      std::printf(", line starting at cycle %" PRIu64 "\n", worst->first);
+    }
+  }
+  if (mode != "check") {
+    if (slow) std::printf("  note: %" PRIu64 " lines below one pixel per clock, reported only\n", slow);
+    return;
+  }
+  if (slow > 5) fail(std::to_string(slow) + " output lines below one pixel per clock");
+  if (any_model && checked == 0) fail("no output line of a model frame was checked");
 }
 
 // the block must not fall further behind the input from frame to frame; frame
@@ -1591,7 +1741,16 @@ int Bench::run() {
                test_.number("paced", 0);
   std::vector<std::string> resets = test_.all("reset");
   uint64_t commits_wanted = 0;
+  std::vector<std::string> window = CaseFile::words(test_.get("overflow"));
+  if (!window.empty() && (window.size() != 2 || paced || !faults_.empty())) {
+    fail("overflow needs the first frame and the number of frames, unpaced and without faults");
+    window.clear();
+  }
   for (uint32_t frame = 0; frame < frames && !timed_out_; frame++) {
+    if (!window.empty() && std::stoul(window[0]) == frame) {
+      overflow_window(frame, static_cast<uint32_t>(std::stoul(window[1])), frame);
+      continue;
+    }
     measure_chroma_before(frame);
     for (const std::string& text : test_.all("frame_reg")) {
       auto words = CaseFile::words(text);
