@@ -219,6 +219,11 @@ Testbenches
        blanking over 12 frames of 3840x32, over 8 frames with vertical
        blanking only at a 480-clock read latency, and over 300 frames of
        64x32 with vertical blanking only
+   * - ``blank-sweep``
+     - whole block
+     - every ``*_blank_chain_*`` case run again with one line of vertical
+       blanking less at a time, until the input overflows or falls behind,
+       giving the least blanking measured for each entry, outside CI
    * - ``top-seeds``
      - whole block
      - every ``top_*`` case from random start seeds 1 to 24
@@ -275,6 +280,26 @@ starts. The count may rise by at most that many beats over frame 1, so a
 block that falls behind the input by a few clocks per frame fails long before
 the FIFO overflows. At 64x32 a read latency two clocks above the minimum
 blanking's limit fails it within 100 frames.
+
+Every case checks the output rate inside a line. Once the first beat of an
+output line of a model frame has been taken, every further beat must be valid
+in the clock after the one before was taken, so ``m_axis_video_tready`` is
+high in exactly W - 1 clocks from the first beat to the ``tlast`` beat. A line
+with more such clocks fails the case, and the lowest rate in beats per ready
+clock is printed with its frame and line. Lines of bypass frames follow the
+input timing and are not checked, nor is a line cut by a reset. A case without
+the model comparison (``compare: 0``) does not know the frame of a line, so
+with a bypass frame in it its lines are counted as unmatched and not checked.
+A case can set ``line_rate: report`` to print the figure without failing on
+it, and no case in the suite does.
+
+A case with ``overflow`` blocks the output from an idle block on and sends
+frames until the input FIFO overflows. Once the block has stopped taking
+beats every further beat is dropped, so the harness gives the model every
+beat except the last N sent, where N is the rise of the OVERFLOW counter over
+the window, and then compares the stream, records and counters as usual. The
+count is taken from the block, so it is checked only through the stream: a
+wrong count, or drops that are not the last beats sent, show as a mismatch.
 
 ``make top-seeds`` replaces the seed of every case, and with it the random
 start state of every flop and memory and the memory and output timing draws.
@@ -348,6 +373,34 @@ were made before the mask chain was connected at the top.
        makes the frame overhead equal to it (3 clocks after every line, 135
        clocks): 300 frames of 64x32 with the input held level, and 3 frames
        of 3840x32, without overflow and bit exact
+   * - ``top_out_stall_128x64``, ``top_out_stall_640x32``
+     - 30% random ``m_axis_video_tready`` deassertion over 40 frames of
+       128x64, and over 5 frames of 640x32 with the 5x5 morphology and 30%
+       ready deassertion on the model and mask ports, at line periods that
+       cover it: bit exact, no overflow
+   * - ``top_out_overflow``
+     - the output blocked while three 128x64 frames are sent, so the input
+       FIFO overflows and the last frame kept is cut: bit exact with the
+       dropped beats taken from the model's input
+   * - ``top_out_cut_chain_full``
+     - 640x32 frames cut at the first pixel, the middle, the last pixel and
+       the end of a line and by a start of frame in mid-line, while the
+       shadow classifier, the 5x5 morphology and the blender hold several
+       lines, under 30% output back-pressure
+   * - ``top_out_reset_chain_full``
+     - reset while the chain holds several lines of a back-pressured 640x32
+       frame, then a start of frame and a register read in the first cycle
+       after the release
+   * - ``top_blank_chain_64x32_3x3`` and the other ``top_blank_chain_*``
+       cases, ``stress_blank_chain_3840x32_3x3``,
+       ``stress_blank_chain_3840x32_5x5``
+     - each entry of the blanking table of the denoise blender's drain and
+       blanking, at the table's vertical blanking and no horizontal blanking:
+       bit exact, no overflow, and the input held within one line
+   * - ``stress_random_latency_mask``
+     - 3840x32 at the 4K30 line timing with read and write latencies of 400
+       to 2,000 ns and 30% ready deassertion on both managers, the mask
+       writes checked
    * - ``top_track_static``, ``top_track_up``, ``top_track_down``,
        ``top_track_dark_walker``, ``top_track_frozen``
      - gain exactly one on a static scene, +30% and -30% steps followed in

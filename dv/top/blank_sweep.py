@@ -35,10 +35,15 @@ def run(harness, scenes, logs, name, text, vblank, timeout):
         file.write(log)
     overflow = re.search(r"^  event 2 count (\d+)$", log, re.M)
     backlog = re.search(r"frame 1 (-?\d+), last (-?\d+), highest (-?\d+)", log)
-    if overflow is None or backlog is None:
+    if overflow is None or backlog is None or status < 0:
         return None
     behind = "fell behind the input" in log
-    other = status != 0 and not behind and int(overflow.group(1)) == 0
+    # without the comparison the drain does not wait for the output, so late
+    # beats are expected; any other error stops the measurement
+    errors = [line for line in log.splitlines() if line.startswith("ERROR")
+              and "fell behind the input" not in line
+              and "output beats after the last frame" not in line]
+    other = bool(errors) or not log.rstrip().endswith(("PASS", "FAIL"))
     return {
         "overflow": int(overflow.group(1)),
         "growth": int(backlog.group(3)) - int(backlog.group(1)),
@@ -47,18 +52,12 @@ def run(harness, scenes, logs, name, text, vblank, timeout):
     }
 
 
-def sweep(opts, case):
+def entry(case, depth):
     name = os.path.splitext(os.path.basename(case))[0]
     with open(case) as file:
         text = file.read()
     table = int(case_value(text, "vblank"))
-    rows = []
-    for vblank in range(table, -1, -1):
-        result = run(opts.harness, opts.scenes, opts.logs, name, text, vblank, opts.timeout)
-        rows.append((vblank, result))
-        if result is None or not result["level"] or result["other"]:
-            break
-    return name, table, rows
+    return name, text, table, list(range(table, max(table - depth, 0) - 1, -1))
 
 
 def main():
@@ -68,32 +67,46 @@ def main():
     args.add_argument("--logs", required=True)
     args.add_argument("--timeout", type=int, default=1200)
     args.add_argument("--jobs", type=int, default=int(os.environ.get("CASE_JOBS", "4")))
+    args.add_argument("--depth", type=int, default=6,
+                      help="lines below the table value tried at most")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     os.makedirs(opts.logs, exist_ok=True)
+    entries = [entry(case, opts.depth) for case in opts.cases]
+    # every run is independent, so all of them share the pool, longest first
+    runs = [(name, text, vblank) for name, text, _, values in entries for vblank in values]
+    runs.sort(key=lambda item: -int(case_value(item[1], "width")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(lambda case: sweep(opts, case), opts.cases))
+        done = pool.map(lambda item: run(opts.harness, opts.scenes, opts.logs, *item,
+                                         opts.timeout), runs)
+        results = {(name, vblank): result for (name, _, vblank), result in zip(runs, done)}
     status = 0
-    for name, table, rows in results:
-        for vblank, result in rows:
+    for name, _, table, values in entries:
+        level = None
+        broken = False
+        for vblank in values:
+            result = results[(name, vblank)]
             if result is None:
                 print(f"{name}: vblank {vblank}: no overflow count or backlog in the log")
-                status = 1
-                continue
+                broken = True
+                break
             print(f"{name}: vblank {vblank}: overflow {result['overflow']},"
                   f" backlog growth {result['growth']}"
                   f"{'' if result['level'] else ', falls behind'}"
                   f"{', other failure (see log)' if result['other'] else ''}")
-        level = [vblank for vblank, result in rows
-                 if result is not None and result["level"] and not result["other"]]
-        if not level or level[0] != table:
-            print(f"{name}: the table value of {table} lines is not enough")
+            if result["other"]:
+                broken = True
+                break
+            if not result["level"]:
+                break
+            level = vblank
+        if level is None or broken:
+            print(f"{name}: table {table} lines, not level at the table value or not measured")
             status = 1
-        elif rows[-1][1] is not None and rows[-1][1]["other"]:
-            print(f"{name}: measurement stopped by a failure other than overflow")
-            status = 1
+        elif level == values[-1] and values[-1] > 0:
+            print(f"{name}: table {table} lines, level down to {level} lines, the lowest tried")
         else:
-            print(f"{name}: table {table} lines, measured minimum {min(level)} lines")
+            print(f"{name}: table {table} lines, measured minimum {level} lines")
     return status
 
 

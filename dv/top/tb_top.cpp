@@ -1449,6 +1449,7 @@ void Bench::final_checks() {
   }
 
   // counters and status
+  if (timed_out_) std::printf("  after the watchdog no register read is answered, they read as 0\n");
   uint32_t status = read(kRegIrqStatus);
   for (int event = kEvOverflow; event <= kEvMaskError; event++) {
     uint32_t count = read(reg_counter(event));
