@@ -215,7 +215,7 @@ Testbenches
    * - ``test-stress``
      - whole block
      - 3840x32 strips at the 4K30 line timing with memory latency and
-       backpressure, overflow and output rate figures, and the minimum
+       backpressure on the model port and on both managers, overflow and output rate figures, and the minimum
        blanking over 12 frames of 3840x32, over 8 frames with vertical
        blanking only at a 480-clock read latency, and over 300 frames of
        64x32 with vertical blanking only
@@ -300,6 +300,47 @@ beat except the last N sent, where N is the rise of the OVERFLOW counter over
 the window, and then compares the stream, records and counters as usual. The
 count is taken from the block, so it is checked only through the stream: a
 wrong count, or drops that are not the last beats sent, show as a mismatch.
+
+``make blank-sweep`` runs every ``*_blank_chain_*`` case again without the
+stream comparison, at the table's vertical blanking and at up to six lines
+less, and gives the least blanking at which the input stays level (no
+overflow, and the backlog within one line over the case's frames). With the
+denoise blender connected it measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - 3x3 table
+     - 3x3 measured
+     - 5x5 table
+     - 5x5 measured
+   * - 64
+     - 14 lines
+     - level down to 8 lines, the lowest tried
+     - 15 lines
+     - level down to 9 lines, the lowest tried
+   * - 640
+     - 6 lines
+     - 2 lines
+     - 7 lines
+     - 2 lines
+   * - 1920
+     - 6 lines
+     - 2 lines
+     - 7 lines
+     - 2 lines
+   * - 3840
+     - 6 lines
+     - 2 lines
+     - 7 lines
+     - 2 lines
+
+One line below the measured value the block falls behind the input by
+about a line per frame, and at 1920 and 3840 pixels the FIFO overflows within
+the four frames. The table values themselves pass bit for bit
+(``top_blank_chain_*`` in ``test-top``, ``stress_blank_chain_3840x32_*`` in
+``test-stress``).
 
 ``make top-seeds`` replaces the seed of every case, and with it the random
 start state of every flop and memory and the memory and output timing draws.
