@@ -1,7 +1,7 @@
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST := $(BUILD)/synth/egb_top.v
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
-GATE_MACROS := dv/gate/fakeram7_256x256.sv dv/gate/fakeram7_64x256.sv
+GATE_MACROS := dv/gate/fakeram7_256x256.sv dv/gate/fakeram7_64x256.sv dv/gate/fakeram7_128x64.sv
 GATE_CASE ?= dv/tests/cases/top_main_mono_64x32.case
 GATE_VFLAGS := --cc --exe --build -j 4 --x-assign unique --x-initial unique -Wno-fatal \
   --top-module egb_top -o Vegb_top

@@ -9,9 +9,11 @@ export CORNER = WC
 export CORNERS = WC BC
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
-  $(LIB_DIR)/fakeram7_64x256.lib
+  $(LIB_DIR)/fakeram7_64x256.lib \
+  $(LIB_DIR)/fakeram7_128x64.lib
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,24 @@
+// simulation model of the RAM macro for netlist runs
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] mem_q[128];
+
+  // read data holds through writes and idle cycles, as egb_ram_1p expects of the macro
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule
