@@ -111,7 +111,8 @@ that test is not yet written or does not yet pass.
        rank-0 mean, or its output noise is near -9 dB.
      - low
      - Rank-0 mean as the target (see also N1).
-     - not built: the denoise blender is not part of this release
+     - ``make noise-top`` (-17.1 dB luma, -17.6 dB chroma at the top against
+       -18.0 dB), ``make noise-model``, ``make test-denoise-model``
    * - R9d
      - A read burst that straddles two lines must wait for the last line it
        touches.
@@ -141,7 +142,9 @@ that test is not yet written or does not yet pass.
      - An unmatched pixel takes the rank-0 mean only within five rank-0
        standard deviations. Every other unmatched pixel and every shadow
        pixel goes through the spatial filter (`Post-engine chain`).
-     - not built: rule in the specification and case in the test plan
+     - ``make test-top``: ``top_denoise_strap_5x5`` (strap within 23 of its
+       input, shadow pixels within 19, TH is 30) and the shadow cases
+       ``top_denoise_shadows_*``; ``make strap-model``
    * - N2
      - Alpha 1/1024, Cb mean 512, white balance moves Cb to 532. Each update
        of 0.02 rounds to zero in Q10.4, so the chroma mean never moves.
@@ -180,9 +183,12 @@ that test is not yet written or does not yet pass.
    * - N6
      - A cut at pixel 2,000 of a line leaves that output line without tlast.
      - medium
-     - The output stage completes the open line to the frame width with
-       padding and tlast before the next frame.
-     - ``make test-top``: ``top_cut_tlast``
+     - The output stage, and in model frames the denoise blender, completes
+       the open line to the frame width with padding and tlast before the
+       next frame.
+     - ``make test-top``: ``top_cut_tlast``, ``top_out_cut_chain_full``
+       (cuts at the start, middle and end of a line with the chain full),
+       ``top_cut_stress``; ``make test-denoise`` (cut runs at unit level)
    * - N7
      - Two components of equal weight with variances 10.40 and 10.31 in
        Q10.5. Whichever goes to slot 0, the other is demoted, rounds to 10
