@@ -52,7 +52,8 @@ clean:
 	rm -rf $(BUILD)
 
 # deliberate one-line faults, each applied to a copy of the design
-MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow stats denoise
+MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow stats denoise \
+  mask_fork stats_fork stats_gate top
 .PHONY: mutants
 mutants: mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
 	mkdir -p $(BUILD)/mutants

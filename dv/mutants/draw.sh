@@ -1,6 +1,7 @@
 #!/bin/bash
 # draw.sh UNIT COUNT SEED TEST FILES... : appends COUNT new rows for UNIT to mutants.tsv,
 # half of them on control lines, or all of one kind with KIND=control or KIND=data.
+# LINES=FIRST-LAST draws from that line range of the files only.
 # A line that a row already holds is not drawn again.
 set -eu
 unit=$1
@@ -17,7 +18,12 @@ seeded() {
 
 candidates=$(mktemp)
 trap 'rm -f "$candidates" "$candidates".*' EXIT
-python3 "$here/mutate.py" candidates "$@" | python3 "$here/mutate.py" fresh "$table" >"$candidates"
+python3 "$here/mutate.py" candidates "$@" | python3 "$here/mutate.py" fresh "$table" >"$candidates.all"
+if [ -n "${LINES:-}" ]; then
+  awk -F '\t' -v first="${LINES%-*}" -v last="${LINES#*-}" '$2 >= first + 0 && $2 <= last + 0' "$candidates.all" >"$candidates"
+else
+  cp "$candidates.all" "$candidates"
+fi
 
 case "${KIND:-}" in
   "") control=$((count / 2)) ;;
