@@ -163,6 +163,8 @@ def run_one(root, build, row):
     try:
         result = subprocess.run(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
                                 capture_output=True, text=True, timeout=1200)
+        with open(os.path.join(build, ident + ".log"), "w") as log:
+            log.write(result.stdout + result.stderr)
         status = "killed" if result.returncode != 0 else "survived"
         if status == "killed":
             reason = [line for line in (result.stdout + result.stderr).splitlines()

@@ -10,3 +10,11 @@ mutant-test-shadow: test-shadow test-shadow-model
 # the denoise blender's rows run its reference sets and its model sets
 .PHONY: mutant-test-denoise
 mutant-test-denoise: test-denoise test-denoise-model
+
+# the rows of the chain's forks, the snapshot gate, the output stage and the
+# output port run three top-level cases, each of which every such row that is
+# caught fails (the full set takes a whole test-top run per row)
+MUTANT_TOP_CASES := top_main_mono_64x32 top_bypass top_mask_cuts
+.PHONY: mutant-test-top-chain
+mutant-test-top-chain:
+	$(MAKE) test-top TOP_CASES="$(foreach name,$(MUTANT_TOP_CASES),dv/tests/cases/$(name).case)"
