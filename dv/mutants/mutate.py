@@ -166,6 +166,10 @@ def run_one(root, build, row):
         with open(os.path.join(build, ident + ".log"), "w") as log:
             log.write(result.stdout + result.stderr)
         status = "killed" if result.returncode != 0 else "survived"
+        failures = [line for line in result.stdout.splitlines() if line.startswith("FAIL ")]
+        if failures and all("after the wall-clock time-out" in line for line in failures):
+            status = "survived"
+            test += " (every failing case reached the wall-clock time-out, which is no kill)"
         if status == "killed":
             reason = [line for line in (result.stdout + result.stderr).splitlines()
                       if re.search(r"fail|error|mismatch|assert|watchdog", line, re.I) and not line.startswith("make")][-1:]

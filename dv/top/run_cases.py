@@ -62,6 +62,8 @@ def main():
             status = result.returncode
         except subprocess.TimeoutExpired:
             status = -1
+            with open(log, "a") as out:
+                out.write(f"\nwall-clock time-out after {opts.timeout} s\n")
         with open(log) as file:
             text = file.read()
         return name, log, status, text
@@ -80,7 +82,8 @@ def main():
             print(f"KNOWN {name}: {known[name]}")
         else:
             failed.append(name)
-            print(f"FAIL {name} (see {log})")
+            timeout = " after the wall-clock time-out" if status == -1 else ""
+            print(f"FAIL {name}{timeout} (see {log})")
         for line in text.splitlines():
             if line.startswith("  ") or line.startswith("ERROR"):
                 print("    " + line.strip())
