@@ -480,6 +480,60 @@ start, middle and end of a line, every interrupt cause, bypass frames,
 padding pixels and initialized lines. Line and branch coverage of the
 top-level cases is measured by ``top-coverage``.
 
+Planted faults
+--------------
+
+``make mutants`` applies one-line faults, listed in ``dv/mutants/mutants.tsv``,
+each to its own copy of the design, and runs the row's test target on that
+copy. A row is caught when its target fails by a mismatch, an assertion or a
+cycle watchdog. A row that does not build is dropped, and a run that reaches
+the wall-clock limit of 20 minutes counts as a survivor. A row whose line is
+no longer in the file is reported as dropped. A row whose line has moved is
+found by its text if that text occurs once in the file. A survivor must be
+proved equivalent, waived with its reason or listed as open in
+``dv/mutants/resolved.tsv``, and the run fails on any other survivor or when
+the design without a fault fails a row's target.
+
+Rows are drawn by ``dv/mutants/draw.sh`` from the lines that hold one of a
+fixed list of operators, at random from a named seed, half of them on lines
+that it classes as control logic (or all of one kind with ``KIND``). A
+``LINES`` range restricts the draw to part of a file. The lines of
+``egb_top`` that select the output port's data, user and last from the
+blender or the output stage hold no operator of that list, so only the
+port's valid, end-of-frame and idle joins can be drawn there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Rows
+     - Target
+     - Lines drawn from
+   * - M60 to M63
+     - ``mutant-test-top-chain``
+     - ``egb_mask_fork``, control lines, seed ``mask_fork1``
+   * - M64 to M67
+     - ``mutant-test-top-chain``
+     - the blender queue and the credit join of ``egb_stats_fork``, control
+       lines, seed ``stats_fork1``
+   * - M68, M69
+     - ``mutant-test-top-chain``
+     - the second count of ``egb_stats_gate``, one row on its hold term
+       (seed ``stats_gate1``) and one on its register (seed ``stats_gate2``)
+   * - M70, M71
+     - ``mutant-test-top-chain``
+     - the output port's valid and idle joins in ``egb_top``, seed ``top1``
+
+The rows of the forks, the snapshot gate, the output stage (M30) and the
+output port run ``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
+``top_bypass`` and ``top_mask_cuts`` in place of every top-level case. Each
+of these rows that is caught fails all three cases. M60 to M67 were seen to
+fail ``top_main_mono_64x32`` and ``top_bypass`` on the assertions of the
+fork checkers, and M30 fails 51 of the 54 top-level cases, every run well
+inside the wall-clock limit. The frame controller's rows (M25, M27, M28,
+M29, M32) and M31 still run ``test-top``. M31 is proved equivalent on the
+output stage that serves bypass frames alone (``mutant-equiv-m31``).
+
 Planned and not yet written
 ---------------------------
 
