@@ -487,7 +487,9 @@ Planted faults
 each to its own copy of the design, and runs the row's test target on that
 copy. A row is caught when its target fails by a mismatch, an assertion or a
 cycle watchdog. A row that does not build is dropped, and a run that reaches
-the wall-clock limit of 20 minutes counts as a survivor. A row whose line is
+the wall-clock limit of 20 minutes counts as a survivor, as does a
+top-level run whose failing cases all reached the runner's limit of 600
+seconds. A row whose line is
 no longer in the file is reported as dropped. A row whose line has moved is
 found by its text if that text occurs once in the file. A survivor must be
 proved equivalent, waived with its reason or listed as open in
@@ -533,6 +535,43 @@ fork checkers, and M30 fails 51 of the 54 top-level cases, every run well
 inside the wall-clock limit. The frame controller's rows (M25, M27, M28,
 M29, M32) and M31 still run ``test-top``. M31 is proved equivalent on the
 output stage that serves bypass frames alone (``mutant-equiv-m31``).
+
+Run time
+~~~~~~~~
+
+The top-level case set runs once per row on its own build of the design, so
+every row on ``test-top`` costs a whole top-level run, and the blender makes
+every top-level simulation slower. The figures below were taken on the
+shared eight-core machine at a load between 20 and 35, with ``make -j2`` as
+in CI. They are upper figures for a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Time
+   * - ``make -j2 test`` from a clean build
+     - stopped after 25 minutes on ``test-mask-scipy``, whose cases fail
+       without a fault today, before ``test-top`` was reached
+   * - one row on ``test-top`` (M30, caught), three rows side by side
+     - 9 minutes
+   * - one row on ``test-top`` that survives (M31), three rows side by side
+     - more than 16 minutes, stopped
+   * - one row on ``mutant-test-top-chain``, three rows side by side
+     - 3 to 5 minutes
+   * - ``mutant-equiv-m31``
+     - 1.4 minutes
+
+A whole ``make -j2 mutants`` was not timed, because its first step fails on
+the design today (see the README's known issues). With 19 rows on the whole
+top-level set, the mutant run alone would pass the hour on such a machine.
+Moving the 13 rows of the output stage, the forks, the gate and the output
+port to ``mutant-test-top-chain`` leaves six rows on ``test-top``. The
+frame controller's rows could follow once a case subset has been checked to
+catch each of them, and the rows proved equivalent by a proof that the run
+also makes (M19, M27, M31, M42) could skip their simulation. Neither is done
+yet.
 
 Planned and not yet written
 ---------------------------
