@@ -573,8 +573,9 @@ in CI. They are upper figures for a quiet machine.
    * - Run
      - Time
    * - ``make -j2 test`` from a clean build
-     - stopped after 25 minutes on ``test-mask-scipy``, whose cases fail
-       without a fault today, before ``test-top`` was reached
+     - stopped after 25 minutes on ``test-mask-scipy``, before
+       ``test-top`` was reached (two of its cases failed without a fault
+       before the latest fixes of the block model and the harness)
    * - one row on ``test-top`` (M30, caught), three rows side by side
      - 9 minutes
    * - one row on ``test-top`` that survives (M31), three rows side by side
@@ -584,8 +585,7 @@ in CI. They are upper figures for a quiet machine.
    * - ``mutant-equiv-m31``
      - 1.4 minutes
 
-A whole ``make -j2 mutants`` was not timed, because its first step fails on
-the design today (see the README's known issues). With 19 rows on the whole
+A whole ``make -j2 mutants`` was not timed. With 19 rows on the whole
 top-level set, the mutant run alone would pass the hour on such a machine.
 Moving the 13 rows of the output stage, the forks, the gate and the output
 port to ``mutant-test-top-chain`` leaves six rows on ``test-top``. The
