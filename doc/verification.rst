@@ -508,11 +508,10 @@ Planted faults
 each to its own copy of the design, and runs the row's test target on that
 copy. A row is caught when its target fails by a mismatch, an assertion or a
 cycle watchdog. A row that does not build is dropped, and a run that reaches
-the wall-clock limit of 20 minutes counts as a survivor, as does a
-top-level run whose failing cases all reached the runner's limit of 600
-seconds. A row whose line is
-no longer in the file is reported as dropped. A row whose line has moved is
-found by its text if that text occurs once in the file. A survivor must be
+the wall-clock limit of 20 minutes counts as a survivor, as does a top-level
+run whose failing cases all reached the runner's limit of 600 seconds. A row
+whose line is no longer in the file is reported as dropped. A row whose line
+has moved is found by its text if that text occurs once in the file. A survivor must be
 proved equivalent, waived with its reason or listed as open in
 ``dv/mutants/resolved.tsv``, and the run fails on any other survivor or when
 the design without a fault fails a row's target.
@@ -556,6 +555,11 @@ fork checkers, and M30 fails 51 of the 54 top-level cases, every run well
 inside the wall-clock limit. The frame controller's rows (M25, M27, M28,
 M29, M32) and M31 still run ``test-top``. M31 is proved equivalent on the
 output stage that serves bypass frames alone (``mutant-equiv-m31``).
+
+M68, M69 and M71 pass every top-level case that they were run on, the runs
+of short cut frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among
+them, and M70 stops every case at the runner's time-out. The four rows are
+open and listed in the README's known issues.
 
 Run time
 ~~~~~~~~
