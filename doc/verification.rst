@@ -558,8 +558,9 @@ output stage that serves bypass frames alone (``mutant-equiv-m31``).
 
 M68, M69 and M71 pass every top-level case that they were run on, the runs
 of short cut frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among
-them, and M70 stops every case at the runner's time-out. The four rows are
-open and listed in the README's known issues.
+them. The three rows are open and listed in the README's known issues. M70
+is caught by the harness's cycle watchdog at 3,000,000 cycles, close to the
+runner's time-out on a loaded machine.
 
 Run time
 ~~~~~~~~
