@@ -666,6 +666,104 @@ start, middle and end of a line, every interrupt cause, bypass frames,
 padding pixels and initialized lines. Line and branch coverage of the
 top-level cases is measured by ``top-coverage``.
 
+Planted faults
+--------------
+
+``make mutants`` applies one-line faults, listed in ``dv/mutants/mutants.tsv``,
+each to its own copy of the design, and runs the row's test target on that
+copy. A row is caught when its target fails by a mismatch, an assertion or a
+cycle watchdog. A row that does not build is dropped, and a run that reaches
+the wall-clock limit of 20 minutes counts as a survivor, as does a top-level
+run whose failing cases all reached the runner's limit of 600 seconds. A row
+whose line is no longer in the file is reported as dropped. A row whose line
+has moved is found by its text if that text occurs once in the file. A survivor must be
+proved equivalent, waived with its reason or listed as open in
+``dv/mutants/resolved.tsv``, and the run fails on any other survivor or when
+the design without a fault fails a row's target.
+
+Rows are drawn by ``dv/mutants/draw.sh`` from the lines that hold one of a
+fixed list of operators, at random from a named seed, half of them on lines
+that it classes as control logic (or all of one kind with ``KIND``). A
+``LINES`` range restricts the draw to part of a file. The lines of
+``egb_top`` that select the output port's data, user and last from the
+blender or the output stage hold no operator of that list, so only the
+port's valid, end-of-frame and idle joins can be drawn there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Rows
+     - Target
+     - Lines drawn from
+   * - M60 to M63
+     - ``mutant-test-top-chain``
+     - ``egb_mask_fork``, control lines, seed ``mask_fork1``
+   * - M64 to M67
+     - ``mutant-test-top-chain``
+     - the blender queue and the credit join of ``egb_stats_fork``, control
+       lines, seed ``stats_fork1``
+   * - M68, M69
+     - ``mutant-test-top-chain``
+     - the second count of ``egb_stats_gate``, one row on its hold term
+       (seed ``stats_gate1``) and one on its register (seed ``stats_gate2``)
+   * - M70, M71
+     - ``mutant-test-top-chain``
+     - the output port's valid and idle joins in ``egb_top``, seed ``top1``
+
+The rows of the forks, the snapshot gate, the output stage (M30) and the
+output port run ``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
+``top_bypass`` and ``top_mask_cuts`` in place of every top-level case. Each
+of these rows that is caught fails all three cases. M60 to M67 were seen to
+fail ``top_main_mono_64x32`` and ``top_bypass`` on the assertions of the
+fork checkers, and M30 fails 51 of the 54 top-level cases, every run well
+inside the wall-clock limit. The frame controller's rows (M25, M27, M28,
+M29, M32) and M31 still run ``test-top``. M31 is proved equivalent on the
+output stage that serves bypass frames alone (``mutant-equiv-m31``).
+
+M68, M69 and M71 pass every top-level case that they were run on, the runs
+of short cut frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among
+them. The three rows are open and listed in the README's known issues. M70
+is caught by the harness's cycle watchdog at 3,000,000 cycles, close to the
+runner's time-out on a loaded machine.
+
+Run time
+~~~~~~~~
+
+The top-level case set runs once per row on its own build of the design, so
+every row on ``test-top`` costs a whole top-level run, and the blender makes
+every top-level simulation slower. The figures below were taken on the
+shared eight-core machine at a load between 20 and 35, with ``make -j2`` as
+in CI. They are upper figures for a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Time
+   * - ``make -j2 test`` from a clean build
+     - stopped after 25 minutes on ``test-mask-scipy``, before
+       ``test-top`` was reached (two of its cases failed without a fault
+       before the latest fixes of the block model and the harness)
+   * - one row on ``test-top`` (M30, caught), three rows side by side
+     - 9 minutes
+   * - one row on ``test-top`` that survives (M31), three rows side by side
+     - more than 16 minutes, stopped
+   * - one row on ``mutant-test-top-chain``, three rows side by side
+     - 3 to 5 minutes
+   * - ``mutant-equiv-m31``
+     - 1.4 minutes
+
+A whole ``make -j2 mutants`` was not timed. With 19 rows on the whole
+top-level set, the mutant run alone would pass the hour on such a machine.
+Moving the 13 rows of the output stage, the forks, the gate and the output
+port to ``mutant-test-top-chain`` leaves six rows on ``test-top``. The
+frame controller's rows could follow once a case subset has been checked to
+catch each of them, and the rows proved equivalent by a proof that the run
+also makes (M19, M27, M31, M42) could skip their simulation. Neither is done
+yet.
+
 Planned and not yet written
 ---------------------------
 

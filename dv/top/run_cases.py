@@ -80,6 +80,8 @@ def main():
             status = result.returncode
         except subprocess.TimeoutExpired:
             status = -1
+            with open(log, "a") as out:
+                out.write(f"\nwall-clock time-out after {opts.timeout} s\n")
         if checked and status == 0:
             with open(log, "a") as out:
                 result = subprocess.run([sys.executable, opts.checker, "--case", case,
@@ -105,7 +107,8 @@ def main():
             print(f"KNOWN {name}: {known[name]}")
         else:
             failed.append(name)
-            print(f"FAIL {name} (see {log})")
+            timeout = " after the wall-clock time-out" if status == -1 else ""
+            print(f"FAIL {name}{timeout} (see {log})")
         for line in text.splitlines():
             if line.startswith("  ") or line.startswith("ERROR"):
                 print("    " + line.strip())
