@@ -717,9 +717,18 @@ output port run ``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
 of these rows that is caught fails all three cases. M60 to M67 were seen to
 fail ``top_main_mono_64x32`` and ``top_bypass`` on the assertions of the
 fork checkers, and M30 fails 51 of the 54 top-level cases, every run well
-inside the wall-clock limit. The frame controller's rows (M25, M27, M28,
-M29, M32) and M31 still run ``test-top``. M31 is proved equivalent on the
-output stage that serves bypass frames alone (``mutant-equiv-m31``).
+inside the wall-clock limit. The frame controller's rows that the top-level
+cases catch (M25, M28, M32) run ``mutant-test-top-frame``, which runs
+``top_main_mono_64x32``, ``top_input_errors`` and ``top_first_frame_faults``.
+M28 and M32 fail all three cases and M25 fails one of them, as seen in a run of
+the three rows on their own. M31 is proved equivalent on the output stage that
+serves bypass frames alone (``mutant-equiv-m31``).
+
+A row that ``dv/mutants/resolved.tsv`` gives as proved equivalent (M19, M27,
+M31, M42) or as waived (M22, M29) is not simulated. Its status comes from its
+proof, which is a prerequisite of ``make mutants`` and fails the run when it
+does not pass, or from its written waiver. The proof of M27 treats the
+blender as a box, like the other units that never see the fetch's snapshot.
 
 M68, M69 and M71 pass every top-level case that they were run on, the runs
 of short cut frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among

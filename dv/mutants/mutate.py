@@ -193,6 +193,15 @@ def run(table, build, units, jobs):
                     ident, how = text.rstrip("\n").split("\t", 1)
                     resolved[ident] = how
     rows = load(table, units)
+    # A row proved equivalent by a proof of this run, or waived, is not simulated: the
+    # proof or the waiver decides it, and a whole top-level run per row costs too long.
+    settled = [row for row in rows if resolved.get(row[0], "").startswith(("equivalent", "waived"))]
+    rows = [row for row in rows if row not in settled]
+    for row in settled:
+        how = resolved[row[0]]
+        status = "waived" if how.startswith("waived") else "equivalent"
+        counts[status] += 1
+        print(f"{row[0]} {row[1]} not simulated: {status}: {row[6]} -> {row[7]} ({how})", flush=True)
     for test in sorted({row[8] for row in rows}):
         passed, log = baseline(root, build, test)
         if not passed:

@@ -18,3 +18,10 @@ MUTANT_TOP_CASES := top_main_mono_64x32 top_bypass top_mask_cuts
 .PHONY: mutant-test-top-chain
 mutant-test-top-chain:
 	$(MAKE) test-top TOP_CASES="$(foreach name,$(MUTANT_TOP_CASES),dv/tests/cases/$(name).case)"
+
+# the frame controller's rows that the top-level cases catch run the cases that
+# check the event counters and the input's line and frame faults
+MUTANT_FRAME_CASES := top_main_mono_64x32 top_input_errors top_first_frame_faults
+.PHONY: mutant-test-top-frame
+mutant-test-top-frame:
+	$(MAKE) test-top TOP_CASES="$(foreach name,$(MUTANT_FRAME_CASES),dv/tests/cases/$(name).case)"
