@@ -168,6 +168,7 @@ class Bench {
       if (!load_scene(scenes + "/" + scene + ".raw", scene_, message)) fail(message);
     }
     max_cycles_ = static_cast<uint64_t>(test.number("max_cycles", 3000000));
+    progress_limit_ = static_cast<uint64_t>(test.number("progress_clocks", 200000));
     compare_ = test.number("compare", 1) != 0;
     timing_.hblank = static_cast<uint32_t>(test.number("hblank", 16));
     timing_.vblank_lines = static_cast<uint32_t>(test.number("vblank", 4));
@@ -253,7 +254,11 @@ class Bench {
     apb_->before_edge();
     size_t accepted = video_->accepted.size();
     video_->before_edge();
-    if (video_->accepted.size() != accepted) beat_accepted(video_->accepted.back());
+    if (video_->accepted.size() != accepted) {
+      block_output(video_->accepted.back());
+      beat_accepted(video_->accepted.back());
+    }
+    if (block_left_ > 0 && --block_left_ == 0) sink_->blocked = false;
     if (!in_reset_) sink_->before_edge();
     if (!in_reset_) {
       axi_mem::AxiMgr in = sample_memory();
@@ -280,6 +285,51 @@ class Bench {
       timed_out_ = true;
       fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
     }
+    check_progress();
+  }
+
+  // out_block: tready held low for a number of clocks from an input beat,
+  // given by frame and beat from its start of frame
+  void block_output(const VideoBeat& beat) {
+    if (beat.user) {
+      input_frame_++;
+      input_beat_ = 0;
+    } else {
+      input_beat_++;
+    }
+    for (const std::string& text : test_.all("out_block")) {
+      auto words = CaseFile::words(text);
+      if (words.size() != 3) {
+        fail("out_block needs a frame, a beat and a number of clocks: " + text);
+        continue;
+      }
+      if (static_cast<int64_t>(std::stoll(words[0])) != input_frame_ ||
+          std::stoull(words[1]) != input_beat_) {
+        continue;
+      }
+      block_left_ = std::stoull(words[2]);
+      sink_->blocked = true;
+      std::printf("  output blocked at input frame %" PRId64 " beat %" PRIu64 " for %" PRIu64
+                  " clocks\n", input_frame_, input_beat_, block_left_);
+    }
+  }
+
+  // output progress: ready clocks without a beat taken while the model holds
+  // expected beats; the run ends as at the cycle watchdog so that a dead port
+  // fails in clocks
+  void check_progress() {
+    if (in_reset_ || progress_limit_ == 0 || timed_out_) return;
+    if (sink_->beats != progress_beats_ || model_.out.empty()) {
+      progress_beats_ = sink_->beats;
+      progress_clocks_ = 0;
+      return;
+    }
+    if (!top_->m_axis_video_tready) return;
+    if (++progress_clocks_ < progress_limit_) return;
+    timed_out_ = true;
+    fail("output watchdog: no beat taken in " + std::to_string(progress_clocks_) +
+         " clocks with tready high while the model expects " + std::to_string(model_.out.size()) +
+         " more");
   }
 
   template <class Predicate>
@@ -1128,6 +1178,12 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t max_cycles_ = 0;
   bool timed_out_ = false;
+  uint64_t progress_limit_ = 0;
+  int64_t input_frame_ = -1;
+  uint64_t input_beat_ = 0;
+  uint64_t block_left_ = 0;
+  uint64_t progress_clocks_ = 0;
+  uint64_t progress_beats_ = 0;
   uint64_t failures_ = 0;
   bool in_reset_ = true;
   uint64_t release_cycles_ = 0;
@@ -1764,6 +1820,12 @@ int Bench::run() {
       if (item.frame != frame) continue;
       faults.push_back(item.fault);
       if (item.fault.kind == VideoFault::kUserMidLine) commits_wanted++;
+    }
+    for (const std::string& text : test_.all("idle_before")) {
+      auto words = CaseFile::words(text);
+      if (words.size() == 2 && std::stoul(words[0]) == frame) {
+        video_->push_idle(static_cast<uint32_t>(std::stoul(words[1])));
+      }
     }
     video_->push_frame(next_frame(frame), timing_, faults);
     commits_wanted++;
