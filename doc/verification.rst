@@ -9,7 +9,10 @@ values always come from the model or from an independent computation, never
 from the design.
 
 Every test is self-checking, runs on fixed seeds and exits non-zero on a
-mismatch, an assertion, a missing input file or a cycle watchdog. Bound
+mismatch, an assertion, a missing input file or a cycle watchdog. The
+top-level testbench also fails when no output beat has been taken for
+200,000 clocks with ``m_axis_video_tready`` high while the model still
+expects beats (case key ``progress_clocks``, 0 turns it off). Bound
 checker modules hold each unit's concurrent assertions and are compiled into
 every simulation.
 
@@ -440,6 +443,20 @@ were made before the mask chain was connected at the top.
        the end of a line and by a start of frame in mid-line, while the
        shadow classifier, the 5x5 morphology and the blender hold several
        lines, under 30% output back-pressure
+   * - ``top_gate_blender_late``
+     - a complete 1920x32 frame followed by a run of frames cut after 2 to
+       10 pixels with no blanking, three times, so the statistics unit
+       latches the short frames while the denoise blender still drains the
+       wide frame and the snapshot gate's count for the blender holds the
+       third frame: bit exact, and the gate's checker sees no rewritten slot
+   * - ``top_gate_blender_runs``, ``top_gate_blender_runs6``
+     - the same with runs of four short frames after every wide frame, and
+       with runs of five and six (both listed in the known failures)
+   * - ``top_bypass_cut_stall``
+     - a bypass frame cut in mid-line while ``m_axis_video_tready`` is held
+       low for 2,000 and 3,000 clocks from just before the cut, so the output
+       stage still holds beats and padding when the next model frame
+       arrives, which must wait for it: bit exact
    * - ``top_out_reset_chain_full``
      - reset while the chain holds several lines of a back-pressured 640x32
        frame, then a start of frame and a register read in the first cycle
