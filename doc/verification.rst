@@ -456,7 +456,8 @@ were made before the mask chain was connected at the top.
      - a bypass frame cut in mid-line while ``m_axis_video_tready`` is held
        low for 2,000 and 3,000 clocks from just before the cut, so the output
        stage still holds beats and padding when the next model frame
-       arrives, which must wait for it: bit exact
+       arrives, which must wait for it, and again with the last one to four
+       beats of the bypass frame held: bit exact
    * - ``top_out_reset_chain_full``
      - reset while the chain holds several lines of a back-pressured 640x32
        frame, then a start of frame and a register read in the first cycle

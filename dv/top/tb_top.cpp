@@ -259,6 +259,17 @@ class Bench {
       beat_accepted(video_->accepted.back());
     }
     if (block_left_ > 0 && --block_left_ == 0) sink_->blocked = false;
+    if (sink_->beats != block_beats_) {
+      block_beats_ = sink_->beats;
+      for (const std::string& text : test_.all("out_block_beat")) {
+        auto words = CaseFile::words(text);
+        if (words.size() != 2 || std::stoull(words[0]) != block_beats_) continue;
+        block_left_ = std::stoull(words[1]);
+        sink_->blocked = true;
+        std::printf("  output blocked after beat %" PRIu64 " for %" PRIu64 " clocks\n",
+                    block_beats_, block_left_);
+      }
+    }
     if (!in_reset_) sink_->before_edge();
     if (!in_reset_) {
       axi_mem::AxiMgr in = sample_memory();
@@ -1182,6 +1193,7 @@ class Bench {
   int64_t input_frame_ = -1;
   uint64_t input_beat_ = 0;
   uint64_t block_left_ = 0;
+  uint64_t block_beats_ = 0;
   uint64_t progress_clocks_ = 0;
   uint64_t progress_beats_ = 0;
   uint64_t failures_ = 0;
