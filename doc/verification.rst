@@ -445,10 +445,11 @@ were made before the mask chain was connected at the top.
        lines, under 30% output back-pressure
    * - ``top_gate_blender_late``
      - a complete 1920x32 frame followed by a run of frames cut after 2 to
-       10 pixels with no blanking, three times, so the statistics unit
-       latches the short frames while the denoise blender still drains the
-       wide frame and the snapshot gate's count for the blender holds the
-       third frame: bit exact, and the gate's checker sees no rewritten slot
+       10 pixels with no blanking, three times, while the denoise blender
+       still drains the wide frame: bit exact, and the snapshot gate's
+       checker holds. No run so far has shown the blender two frames behind
+       the statistics unit, so the gate's count for the blender is not
+       exercised by it.
    * - ``top_gate_blender_runs``, ``top_gate_blender_runs6``
      - the same with runs of four short frames after every wide frame, and
        with runs of five and six (both listed in the known failures)
