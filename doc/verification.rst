@@ -723,7 +723,7 @@ port's valid, end-of-frame and idle joins can be drawn there.
      - the blender queue and the credit join of ``egb_stats_fork``, control
        lines, seed ``stats_fork1``
    * - M68, M69
-     - ``mutant-test-top-chain``
+     - ``mutant-test-top-gate`` (M68), ``mutant-test-top-chain`` (M69)
      - the second count of ``egb_stats_gate``, one row on its hold term
        (seed ``stats_gate1``) and one on its register (seed ``stats_gate2``)
    * - M70, M71
@@ -749,11 +749,19 @@ proof, which is a prerequisite of ``make mutants`` and fails the run when it
 does not pass, or from its written waiver. The proof of M27 treats the
 blender as a box, like the other units that never see the fetch's snapshot.
 
-M68, M69 and M71 pass every top-level case that they were run on, the runs
-of short cut frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among
-them. The three rows are open and listed in the README's known issues. M70
-is caught by the harness's cycle watchdog at 3,000,000 cycles, close to the
-runner's time-out on a loaded machine.
+M68 runs ``mutant-test-top-gate``, which runs ``top_gate_blender_late``
+alone: a 1920x32 frame followed by frames cut after 2 to 10 pixels, so the
+statistics unit latches frames from bare cut markers while the blender still
+drains the wide frame. The snapshot gate's checker stops the row ("more than
+two frames ahead of the chain"). M70 is stopped by the harness's output
+progress watchdog (no output beat for 200,000 clocks with ready high while
+the model expects one) in all three cases of ``mutant-test-top-chain``. Both
+were seen caught in a run of the two rows on their own.
+
+M69 and M71 pass every top-level case that they were run on,
+``top_gate_blender_late``, ``top_bypass_cut_stall`` and the runs of short cut
+frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among them. The two
+rows are open and listed in the README's known issues.
 
 Run time
 ~~~~~~~~

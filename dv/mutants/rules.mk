@@ -25,3 +25,9 @@ MUTANT_FRAME_CASES := top_main_mono_64x32 top_input_errors top_first_frame_fault
 .PHONY: mutant-test-top-frame
 mutant-test-top-frame:
 	$(MAKE) test-top TOP_CASES="$(foreach name,$(MUTANT_FRAME_CASES),dv/tests/cases/$(name).case)"
+
+# the snapshot gate's hold term needs the blender to lag the statistics unit,
+# which only the run of short cut frames after a wide frame shows
+.PHONY: mutant-test-top-gate
+mutant-test-top-gate:
+	$(MAKE) test-top TOP_CASES="dv/tests/cases/top_gate_blender_late.case"
