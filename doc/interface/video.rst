@@ -101,6 +101,20 @@ denoise blender was connected, now fall behind the input and overflow it,
 because the blender forms the previous frame's last two lines before it
 takes the next frame's first result.
 
+Short frames without blanking after a frame of ``W`` pixels per line cost more
+than ``O``. A frame starts only while fewer than four frames wait for
+FRAME_DONE, so the fourth frame after that frame waits for its FRAME_DONE.
+That is raised after the morphology has released the frame's last five lines
+of classes and the blender has sent its last two lines, about 7W clocks after
+its last pixel (13,862 clocks at 1920x32 with the 3x3 morphology, seen at the
+top in a simulation of the case ``top_gate_blender_runs`` under ``make
+test-top``). Without horizontal blanking the FIFO does not drain inside a
+frame, so a pause shorter than that before the fourth frame leaves beats in
+the FIFO that are carried into the later frames and add up until the FIFO
+overflows. The pause of 12,000 clocks after four cut frames in that case
+leaves about 1,950 beats each time, and the FIFO overflows while the frame
+after the third run of cut frames waits.
+
 Lines and frames
 ~~~~~~~~~~~~~~~~
 
