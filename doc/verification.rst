@@ -489,12 +489,13 @@ were made before the mask chain was connected at the top.
      - a complete 1920x32 frame followed by a run of frames cut after 2 to
        10 pixels with no blanking, three times, while the denoise blender
        still drains the wide frame: bit exact, and the snapshot gate's
-       checker holds. No run so far has shown the blender two frames behind
-       the statistics unit, so the gate's count for the blender is not
-       exercised by it.
+       checker holds. With the gate's hold on the blender's count taken out
+       (planted fault M68) the gate's checker stops the run.
    * - ``top_gate_blender_runs``, ``top_gate_blender_runs6``
      - the same with runs of four short frames after every wide frame, and
-       with runs of five and six (both listed in the known failures)
+       with runs of five and six, each with a 12,000-clock pause, below the
+       FRAME_DONE wait of about 7W clocks, so the input FIFO overflows (both
+       listed in the known failures)
    * - ``top_bypass_cut_stall``
      - a bypass frame cut in mid-line while ``m_axis_video_tready`` is held
        low for 2,000 and 3,000 clocks from just before the cut, so the output
