@@ -324,7 +324,7 @@ void count(const Frame& frame, const DenoiseFrame& out, Coverage& cover) {
       continue;
     }
     // the consequences that Special pixels and settings states
-    const egb::VideoBeat& beat = out.beats[n];
+    const egb::BlendBeat& beat = out.beats[n];
     bool claim = true;
     if (frame.cfg.strength == 0) claim = beat.luma == r.luma && beat.chroma == r.chroma;
     if (!frame.cfg.color) claim = claim && beat.chroma == r.chroma;

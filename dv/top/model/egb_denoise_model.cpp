@@ -232,7 +232,7 @@ DenoiseFrame denoise_frame(const DenoiseConfig& cfg, const std::vector<Result>& 
     const DenoiseTerms& partner = frame.terms[n ^ 1];
     terms.chroma_bg = terms.bg && partner.bg;
     const uint32_t feather = denoise_feather_weight(terms.feather_count);
-    VideoBeat beat;
+    BlendBeat beat;
     beat.user = n == 0;
     beat.last = n % width == width - 1;
     if (results[n].pad) {
@@ -256,7 +256,7 @@ DenoiseFrame denoise_frame(const DenoiseConfig& cfg, const std::vector<Result>& 
   // completion of an open line of a cut frame
   if (sent % width) {
     for (uint64_t n = sent; n % width; n++) {
-      VideoBeat beat;
+      BlendBeat beat;
       beat.luma = kVoidLuma;
       beat.chroma = kVoidChroma;
       beat.last = n % width == width - 1;

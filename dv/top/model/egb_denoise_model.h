@@ -29,7 +29,7 @@ bool near_rank0(const Record& fetched, bool fetched_err, const PixelIn pix[2], i
                 uint32_t gain);
 
 // one beat of m_axis_video
-struct VideoBeat {
+struct BlendBeat {
   uint32_t luma = 0;
   uint32_t chroma = 0;
   bool user = false;
@@ -56,7 +56,7 @@ struct DenoiseTerms {
 
 // what the unit sends for one frame
 struct DenoiseFrame {
-  std::vector<VideoBeat> beats;  // pixels in raster order, then completion
+  std::vector<BlendBeat> beats;  // pixels in raster order, then completion
   std::vector<DenoiseTerms> terms;
   uint64_t pixels = 0;  // pixels sent before the completion beats
   std::string error;

@@ -442,7 +442,7 @@ void TopModel::blend(Frame& frame) {
     return;
   }
   for (uint64_t index = 0; index < sent.beats.size(); index++) {
-    const VideoBeat& video = sent.beats[index];
+    const BlendBeat& video = sent.beats[index];
     OutBeat beat;
     beat.data = (video.luma & 0x3FF) | ((video.chroma & 0x3FF) << 10);
     beat.user = video.user;
