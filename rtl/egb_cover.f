@@ -1,0 +1,1 @@
+rtl/chk/egb_top_cover.sv
