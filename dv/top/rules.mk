@@ -30,11 +30,14 @@ $(TOP_BUILD)/sim10/Vegb_top: $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS) \
 	$(SIM_VERILATE) $(TOP_VFLAGS) -GFETCH_OUTSTANDING=10 \
 	  --Mdir $(TOP_BUILD)/sim10 -CFLAGS "$(TOP_CFLAGS)" $(abspath $(TOP_SOURCES))
 
-# plain Verilator with line and branch coverage
+# plain Verilator with line and branch coverage, and the top-level cover points.
+# The run-once code is compiled without optimization, because one of its files
+# takes the compiler more than 40 minutes at -O2 and seconds at -O0.
 $(TOP_BUILD)/cov/Vegb_top: $(TOP_RTL) $(TOP_SOURCES) $(TOP_HEADERS)
 	mkdir -p $(TOP_BUILD)/cov
-	verilator $(TOP_VFLAGS) --coverage-line \
-	  --Mdir $(TOP_BUILD)/cov -CFLAGS "$(TOP_CFLAGS)" $(abspath $(TOP_SOURCES))
+	verilator $(TOP_VFLAGS) -f rtl/egb_cover.f --coverage-line --coverage-user \
+	  --Mdir $(TOP_BUILD)/cov -CFLAGS "$(filter-out -O2,$(TOP_CFLAGS))" \
+	  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 $(abspath $(TOP_SOURCES))
 
 # scenes, remade when their options here change; numpy missing makes these fail
 define TOP_SCENE
@@ -99,11 +102,21 @@ accuracy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
 	  $(ACCURACY_CASES)
 
+# stale data of an earlier run must not count
 top-coverage: $(TOP_BUILD)/cov/Vegb_top $(TOP_SCENE_FILES)
+	rm -f $(TOP_BUILD)/cov/logs/*.dat $(TOP_BUILD)/cov/top.dat $(TOP_BUILD)/cov/top.info
 	$(TOP_RUN) --coverage --harness $(TOP_BUILD)/cov/Vegb_top \
 	  --logs $(TOP_BUILD)/cov/logs $(TOP_CASES)
-	verilator_coverage --write-info $(TOP_BUILD)/cov/top.info \
-	  $(TOP_BUILD)/cov/logs/*.dat
+	verilator_coverage --write $(TOP_BUILD)/cov/top.dat $(TOP_BUILD)/cov/logs/*.dat
+	verilator_coverage --write-info $(TOP_BUILD)/cov/top.info $(TOP_BUILD)/cov/top.dat
+
+# line, branch and cover point figures against the required ones
+.PHONY: coverage
+coverage: top-coverage
+	python3 dv/top/coverage_check.py --info $(TOP_BUILD)/cov/top.info \
+	  --points $(TOP_BUILD)/cov/top.dat --cover-source rtl/chk/egb_top_cover.sv \
+	  --exclude dv/top/coverage_exclusions.txt --logs $(TOP_BUILD)/cov/logs \
+	  --known dv/top/KNOWN_FAILING $(TOP_CASES)
 
 # the least vertical blanking that keeps the input level, for every entry of
 # the chain's blanking table, outside CI
