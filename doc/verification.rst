@@ -678,13 +678,123 @@ line end; a written record that is out of order when slot 0 is read at full
 precision, and one of those where the clamp of slot 0's coarse variance
 decided the order.
 
-The DMA and top-level testbenches reach their cover points through directed
-cases rather than counters: bursts split at 4 KB and straddling lines (widths
-66, 130 and 3840 at a base 64 bytes below a page), a final half beat, reads
-held by the fence and released by closure, read and write errors, cuts at the
-start, middle and end of a line, every interrupt cause, bypass frames,
-padding pixels and initialized lines. Line and branch coverage of the
-top-level cases is measured by ``top-coverage``.
+The DMA testbench reaches its cover points through directed cases rather
+than counters: bursts split at 4 KB and straddling lines (widths 66, 130 and
+3840 at a base 64 bytes below a page), a final half beat, reads held by the
+fence and released by closure, and read and write errors.
+
+The top-level cover points are ``cover property`` statements of
+``egb_top_cover``, a module bound to ``egb_top`` that reads the top's ports
+and internal nets. It is listed in ``rtl/egb_cover.f``, which only the
+coverage build reads, so ``test-top`` and the lint targets do not read it. ``coverage``
+fails when any of them is never reached over the top-level cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Reached when
+   * - ``cover_cut_line_start``
+     - a model frame is cut at a line boundary, right after a pixel with
+       end of line
+   * - ``cover_cut_first_pixel``
+     - a model frame is cut after the first pixel of a line
+   * - ``cover_cut_mid_line``
+     - a model frame is cut after pixel x, with 0 < x < W-2
+   * - ``cover_cut_line_end``
+     - a model frame is cut after pixel W-2, so only the last pixel of the
+       line is missing
+   * - ``cover_bypass_frame``, ``cover_bypass_output``
+     - a bypass frame starts at the frame controller, and its first beat
+       leaves the output port
+   * - ``cover_bypass_padding``
+     - a padding pixel of a short line of a bypass frame
+   * - ``cover_bypass_cut_mid_line``
+     - a bypass frame is cut inside a line
+   * - ``cover_event_*`` (ten points), ``cover_irq``
+     - each interrupt cause pulses its event (FRAME_START, FRAME_DONE,
+       OVERFLOW, SHORT_LINE, LONG_LINE, EXTRA_LINE, CUT_FRAME, READ_ERROR,
+       WRITE_ERROR, MASK_ERROR), and ``irq`` is asserted
+   * - ``cover_padding_pixel``
+     - a padding pixel of a model frame enters the engine
+   * - ``cover_initialized_pixel``
+     - a pixel that the line map marks for initialization enters the engine
+   * - ``cover_read_error_record``
+     - a fetched record carries a read error to the engine
+   * - ``cover_line_done_error``
+     - the writeback reports a line with a write error to the line map
+   * - ``cover_read_error_beat``, ``cover_write_error_response``,
+       ``cover_mask_error_response``
+     - SLVERR or DECERR on a model read beat, a model write response and a
+       mask write response
+   * - ``cover_fence_held_closure``
+     - the first read burst of a frame is accepted once the previous frame
+       has closed, after the fence showed that frame still open while the
+       read waited
+   * - ``cover_fence_read_behind_open``
+     - a read burst is accepted while the fence shows the previous frame
+       open, which only the ``lines_done`` rule allows
+   * - ``cover_read_burst_page_split``, ``cover_write_burst_page_split``
+     - a read or write burst shorter than 16 beats ends on a 4 KB page
+   * - ``cover_read_burst_straddles_line``
+     - a read burst holds records of two lines
+   * - ``cover_write_half_beat``
+     - the last write beat of a burst carries one record (``wstrb`` of
+       ``64'h0000_0000_FFFF_FFFF``)
+
+Coverage
+--------
+
+``make coverage`` builds the top-level harness with plain Verilator, with
+assertions, line coverage and user coverage (``--assert --coverage-line
+--coverage-user``), and runs every ``top_*`` case on it (``top-coverage``).
+The data of all cases is merged into ``build/top/cov/top.dat`` and written as
+an lcov file, ``build/top/cov/top.info``, and ``dv/top/coverage_check.py``
+checks both. The run stops before the check when a case that is not a known
+failure fails.
+
+The figures cover the design RTL, the files ``rtl/*.sv``. Bound checkers and
+the cover module in ``rtl/chk`` are left out. Both figures are taken from the
+lcov file. A line is covered when its count is not zero. A branch is a
+``BRDA`` record, which the converter writes for every coverage point of a
+line that holds more than one point: the two arms of an ``if`` (an ``if``
+without ``else`` in a clocked block included), the two arms of a conditional
+operator, and the statement blocks of one line. Records of the same line and
+arm from different instances of a module are merged, and a branch is
+covered when it was reached at least once, which is how lcov counts them.
+A case item on a line of its own is counted as a line only.
+The converter's own ``BRH`` total counts a branch only from 10 hits on and
+does not merge instances, so the script prints that figure as well but does
+not check it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Passes when
+   * - lines of the design RTL
+     - at least 90% covered
+   * - branches of the design RTL
+     - at least 90% covered
+   * - cover points of ``egb_top_cover``
+     - every point reached at least once, and every labelled ``cover
+       property`` of the module found in the data
+   * - coverage data
+     - present for every case of the run other than the known failures
+
+A missing or unreadable file, a record of the lcov or data file that the
+script does not recognize, a design without lines or branches, or a cover
+module without cover points fails the check. The script prints the two
+figures, every file below 90% in lines or branches, the exclusions and every
+cover point with its count.
+
+Exclusions are kept in ``dv/top/coverage_exclusions.txt``, one entry a line
+as ``FILE:FIRST[-LAST]`` followed by the reason. An entry removes the lines
+and branches of that range from both figures. An entry without a reason, or
+one whose range holds no coverage point, fails the check. The list is empty
+today.
 
 Planted faults
 --------------
@@ -816,6 +926,5 @@ release. They are kept here so that they are written with those units.
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
 
-Line and branch coverage is measured with Verilator on the top-level harness
-(``top-coverage``). It is not yet a CI target. Formal proofs at small sizes are
-described in ``doc/formal.rst`` (``make formal``).
+Coverage (``coverage``) is not a CI target yet. Formal proofs at small sizes
+are described in ``doc/formal.rst`` (``make formal``).
