@@ -10,8 +10,23 @@ module egb_top_chk
     input logic out_eof,
     input logic denoise_fc_eof,
     input logic fc_out_valid,
-    input logic fork_denoise_valid
+    input logic fc_out_ready,
+    input logic fc_out_sof,
+    input logic fc_eng_valid,
+    input logic fc_eng_ready,
+    input logic fc_eng_sof,
+    input logic fork_denoise_valid,
+    input logic out_idle,
+    input logic denoise_idle,
+    input logic eng_fc_idle,
+    input logic fc_regs_frame_done
 );
+
+  logic [FRAME_SEQ_W-1:0] started_q;
+  logic [FRAME_SEQ_W-1:0] done_q;
+  logic bypass_last_q;
+  logic bypass_first;
+  logic model_after_bypass;
 
   // bypass and model frames never share the output port
   assert property (@(posedge clk) disable iff (!rst_n) !(out_video_valid && denoise_video_valid))
@@ -26,6 +41,53 @@ module egb_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(fc_out_valid && fork_denoise_valid))
   else $error("bypass pixel while engine results wait for the blender");
 
+  // frames whose first pixel left the frame controller, and frames done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      done_q <= '0;
+      bypass_last_q <= 1'b0;
+    end else begin
+      if (fc_out_valid && fc_out_ready && fc_out_sof) begin
+        started_q <= started_q + 1'b1;
+        bypass_last_q <= 1'b1;
+      end else if (fc_eng_valid && fc_eng_ready && fc_eng_sof) begin
+        started_q <= started_q + 1'b1;
+        bypass_last_q <= 1'b0;
+      end
+      if (fc_regs_frame_done) begin
+        done_q <= done_q + 1'b1;
+      end
+    end
+  end
+
+  // drain before a bypass frame and before the first model frame after a bypass run
+  assign bypass_first = fc_out_valid && fc_out_sof;
+  assign model_after_bypass = fc_eng_valid && fc_eng_sof && bypass_last_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) bypass_first |-> eng_fc_idle && denoise_idle)
+  else $error("bypass frame started with the engine or the blender busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bypass_first |-> out_idle)
+  else $error("bypass frame started with the output stage busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bypass_first |-> started_q == done_q)
+  else $error("bypass frame started before every earlier frame was done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) model_after_bypass |-> out_idle)
+  else $error("model frame after a bypass run started with the output stage busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_after_bypass |-> eng_fc_idle && denoise_idle)
+  else $error("model frame after a bypass run started with the engine or the blender busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) model_after_bypass |-> started_q == done_q)
+  else $error("model frame after a bypass run started before every earlier frame was done");
+
+  // bypass frames reach only the output stage and model frames only the blender
+  assert property (@(posedge clk) disable iff (!rst_n) out_idle || denoise_idle)
+  else $error("output stage and blender hold beats at once");
+
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
@@ -37,5 +99,14 @@ bind egb_top egb_top_chk u_top_chk (
     .out_eof            (out_eof),
     .denoise_fc_eof     (denoise_fc_eof),
     .fc_out_valid       (fc_out_valid),
-    .fork_denoise_valid (fork_denoise_valid)
+    .fc_out_ready       (fc_out_ready),
+    .fc_out_sof         (fc_out_pix.sof),
+    .fc_eng_valid       (fc_eng_valid),
+    .fc_eng_ready       (fc_eng_ready),
+    .fc_eng_sof         (fc_eng_sof),
+    .fork_denoise_valid (fork_denoise_valid),
+    .out_idle           (out_idle),
+    .denoise_idle       (denoise_idle),
+    .eng_fc_idle        (eng_fc_idle),
+    .fc_regs_frame_done (fc_regs_frame_done)
 );
