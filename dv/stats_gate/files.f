@@ -1,0 +1,2 @@
+rtl/egb_pkg.sv
+rtl/egb_stats_gate.sv
