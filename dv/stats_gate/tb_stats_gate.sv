@@ -68,12 +68,12 @@ module tb_stats_gate;
 
   // compare and advance the model at every rising edge
   always @(posedge clk) begin
-    bit stats_full;
-    bit denoise_full;
-    bit hold;
-    bit want_valid;
-    bit want_ready;
-    bit entry;
+    bit   stats_full;
+    bit   denoise_full;
+    bit   hold;
+    bit   want_valid;
+    bit   want_ready;
+    bit   entry;
     logic fc_taken;
     logic eng_taken;
 
@@ -85,23 +85,35 @@ module tb_stats_gate;
     entry = want_valid && eng_gate_ready && fc_gate_sof;
 
     if (gate_eng_valid !== want_valid) begin
-      fail($sformatf("gate_eng_valid %b, expected %b (valid %b sof %b, frames behind %0d and %0d)",
-                     gate_eng_valid, want_valid, fc_gate_valid, fc_gate_sof, stats_ahead,
-                     denoise_ahead));
+      fail($sformatf(
+           "gate_eng_valid %b, expected %b (valid %b sof %b, frames behind %0d and %0d)",
+           gate_eng_valid,
+           want_valid,
+           fc_gate_valid,
+           fc_gate_sof,
+           stats_ahead,
+           denoise_ahead
+           ));
     end
 
     // With no beat offered, a held sof leaves ready free, so only that clock accepts both values.
     if (gate_fc_ready !== want_ready && !(hold && !fc_gate_valid && gate_fc_ready === 1'b1)) begin
-      fail($sformatf("gate_fc_ready %b, expected %b (ready %b sof %b, frames behind %0d and %0d)",
-                     gate_fc_ready, want_ready, eng_gate_ready, fc_gate_sof, stats_ahead,
-                     denoise_ahead));
+      fail($sformatf(
+           "gate_fc_ready %b, expected %b (ready %b sof %b, frames behind %0d and %0d)",
+           gate_fc_ready,
+           want_ready,
+           eng_gate_ready,
+           fc_gate_sof,
+           stats_ahead,
+           denoise_ahead
+           ));
     end
 
     fc_taken  = fc_gate_valid && gate_fc_ready;
     eng_taken = gate_eng_valid && eng_gate_ready;
     if (fc_taken !== eng_taken) begin
-      fail($sformatf("beat taken by the engine %b and from the frame controller %b", eng_taken,
-                     fc_taken));
+      fail($sformatf(
+           "beat taken by the engine %b and from the frame controller %b", eng_taken, fc_taken));
     end
     if (want_valid && eng_gate_ready) beats_expected++;
     if (fc_taken === 1'b1) beats_fc++;
@@ -112,7 +124,9 @@ module tb_stats_gate;
       if (fc_gate_valid && fc_gate_sof) offer_cover[stats_ahead][denoise_ahead]++;
       if (fc_gate_valid && hold) begin
         held_clocks++;
-        hold_cover[stats_full && denoise_full ? 2 : denoise_full ? 1 : 0]++;
+        if (stats_full && denoise_full) hold_cover[2]++;
+        else if (denoise_full) hold_cover[1]++;
+        else hold_cover[0]++;
       end
       if (entry && stats_gate_start) start_with_entry[0]++;
       if (entry && denoise_gate_start) start_with_entry[1]++;
@@ -123,7 +137,7 @@ module tb_stats_gate;
       if (stats_gate_start && stats_ahead == 0) fail("testbench: statistics start with no frame");
       if (denoise_gate_start && denoise_ahead == 0) fail("testbench: blender start with no frame");
 
-      stats_ahead = stats_ahead + int'(entry) - int'(stats_gate_start);
+      stats_ahead   = stats_ahead + int'(entry) - int'(stats_gate_start);
       denoise_ahead = denoise_ahead + int'(entry) - int'(denoise_gate_start);
       if (entry) frames_entered++;
       if (stats_gate_start) stats_starts++;
@@ -170,20 +184,19 @@ module tb_stats_gate;
   // random legal traffic
   // A beat that was offered and not taken stays offered unchanged, and a unit
   // starts a frame only while it has one that entered and that it has not started.
-  task automatic random_phase(int clocks, int valid_pct, int sof_pct, int ready_pct,
-                              int stats_pct, int denoise_pct);
+  task automatic random_phase(int clocks, int valid_pct, int sof_pct, int ready_pct, int stats_pct,
+                              int denoise_pct);
     bit valid;
     bit sof;
     repeat (clocks) begin
       valid = fc_gate_valid;
-      sof = fc_gate_sof;
+      sof   = fc_gate_sof;
       if (!(fc_gate_valid && !fc_taken_q)) begin
         valid = ($urandom_range(0, 99) < valid_pct);
-        sof = ($urandom_range(0, 99) < sof_pct);
+        sof   = ($urandom_range(0, 99) < sof_pct);
       end
-      step(valid, sof, $urandom_range(0, 99) < ready_pct,
-           stats_ahead > 0 && $urandom_range(0, 99) < stats_pct,
-           denoise_ahead > 0 && $urandom_range(0, 99) < denoise_pct);
+      step(valid, sof, $urandom_range(0, 99) < ready_pct, stats_ahead > 0 && $urandom_range(0, 99
+           ) < stats_pct, denoise_ahead > 0 && $urandom_range(0, 99) < denoise_pct);
     end
   endtask
 
@@ -307,8 +320,8 @@ module tb_stats_gate;
 
     foreach (rates[s]) begin
       foreach (rates[d]) begin
-        random_phase(PhaseCycles, $urandom_range(30, 100), $urandom_range(5, 60),
-                     $urandom_range(40, 100), rates[s], rates[d]);
+        random_phase(PhaseCycles, $urandom_range(30, 100), $urandom_range(5, 60), $urandom_range(
+                     40, 100), rates[s], rates[d]);
         random_phase(PhaseCycles / 5, 100, 100, 100, rates[s], rates[d]);
         if ($urandom_range(0, 3) == 0) reset_block($urandom_range(1, 3), 1'($urandom_range(0, 1)));
       end
@@ -329,8 +342,12 @@ module tb_stats_gate;
     if (releases == 0) fail("no held beat released in the clock after a start");
     if (passed_while_full == 0) fail("no later beat of a frame offered with two frames behind");
     if (beats_fc != beats_expected || beats_engine != beats_expected) begin
-      fail($sformatf("%0d beats from the frame controller and %0d to the engine, expected %0d",
-                     beats_fc, beats_engine, beats_expected));
+      fail($sformatf(
+           "%0d beats from the frame controller and %0d to the engine, expected %0d",
+           beats_fc,
+           beats_engine,
+           beats_expected
+           ));
     end
 
     $display("stats gate: %0d clocks, %0d beats, %0d frames, %0d and %0d starts, %0d held clocks",
