@@ -14,7 +14,7 @@ top-level testbench also fails when no output beat has been taken for
 200,000 clocks with ``m_axis_video_tready`` high while the model still
 expects beats (case key ``progress_clocks``, 0 turns it off). Bound
 checker modules hold each unit's concurrent assertions and are compiled into
-every simulation.
+every simulation except that of ``test-stats-gate`` (see its entry below).
 
 Models
 ------
@@ -203,6 +203,29 @@ Testbenches
        a copy of the model were each caught, among them the target left at
        ``mu_match`` and the trust by confidence kept for a matched pixel near
        the rank-0 mean
+   * - ``test-stats-gate``
+     - snapshot gate
+     - the gate alone against the testbench's own model of the hold rule on
+       seeds 1 to 4, with ``gate_eng_valid`` and ``gate_fc_ready`` compared
+       in every clock and the beats passed counted at both ports. Directed
+       cases put the statistics unit two frames behind, the blender two
+       behind while the statistics unit keeps up, and both, and check that
+       later beats of a frame still pass and that a held first beat enters
+       in the clock after the releasing start. Random traffic offers beats
+       with and without ``sof`` under a toggling engine ready, and a unit
+       starts a frame only while it has one that entered and that it has not
+       started. Sixteen pairs of start rates make each unit lag by 0, 1 and 2
+       frames in every combination, with starts in the clock of a frame
+       entering. Resets fall in mid-clock while frames are held, and a beat
+       is offered in the first clock after each. A run fails when one of
+       these was never reached. With no beat offered, ``gate_fc_ready`` may
+       take either value while ``sof`` is high and a count is at two. The
+       gate's bound checker is left out. Its snapshot assertions compare
+       the slot of the clock before a start with the frame that was first in
+       line in that clock, so they hold only with at least two clocks
+       between a frame's entry and its start and with no starts of one unit
+       in consecutive clocks. This testbench drives both, which the gate's
+       rule allows
    * - ``noise-model``
      - engine and blender models
      - output noise power on background relative to the input's, static
@@ -724,15 +747,15 @@ port's valid, end-of-frame and idle joins can be drawn there.
      - the blender queue and the credit join of ``egb_stats_fork``, control
        lines, seed ``stats_fork1``
    * - M68, M69
-     - ``mutant-test-top-gate`` (M68), ``mutant-test-top-chain`` (M69)
+     - ``mutant-test-top-gate`` (M68), ``test-stats-gate`` (M69)
      - the second count of ``egb_stats_gate``, one row on its hold term
        (seed ``stats_gate1``) and one on its register (seed ``stats_gate2``)
    * - M70, M71
      - ``mutant-test-top-chain``
      - the output port's valid and idle joins in ``egb_top``, seed ``top1``
 
-The rows of the forks, the snapshot gate, the output stage (M30) and the
-output port run ``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
+The rows of the forks, the output stage (M30) and the output port run
+``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
 ``top_bypass`` and ``top_mask_cuts`` in place of every top-level case. Each
 of these rows that is caught fails all three cases. M60 to M67 were seen to
 fail ``top_main_mono_64x32`` and ``top_bypass`` on the assertions of the
@@ -759,10 +782,18 @@ progress watchdog (no output beat for 200,000 clocks with ready high while
 the model expects one) in all three cases of ``mutant-test-top-chain``. Both
 were seen caught in a run of the two rows on their own.
 
-M69 and M71 pass every top-level case that they were run on,
-``top_gate_blender_late``, ``top_bypass_cut_stall`` and the runs of short cut
-frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among them. The two
-rows are open and listed in the README's known issues.
+M69 holds the gate's count of the blender at zero. It passes every top-level
+case that it was run on, ``top_gate_blender_late`` among them, because no
+top-level case puts the blender two frames behind the statistics unit. It runs
+``test-stats-gate``, which fails on it in all four seeds, the directed case
+with the blender two behind among them. M68 fails the same test in all four
+seeds as well. Both were seen in a run of the two rows on their own, and M68
+keeps its top-level case.
+
+M71 passes every top-level case that it was run on, ``top_bypass_cut_stall``
+and the runs of short cut frames of ``top_cut_tlast`` and
+``top_mask_cut_runs`` among them. The row is open and listed in the README's
+known issues.
 
 Run time
 ~~~~~~~~
