@@ -838,11 +838,6 @@ Planned and not yet written
 The following cases belong to units or scenes that are not yet part of the
 release. They are kept here so that they are written with those units.
 
-* A thin bright strap over a converged background under 5x5 morphology must
-  stay visible in the denoised output, and the output noise on converged
-  background at alpha 1/32 must lie within 1.5 dB of the EMA floor. Both are
-  measured on the models (``strap-model``, ``noise-model``), and no
-  top-level case measures them on the block yet.
 * The zone bank swap in the cycle of an APB read. The harness reads the bank
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
