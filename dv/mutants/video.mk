@@ -51,7 +51,7 @@ define VIDEO_SBY
 endef
 
 .PHONY: mutant-equiv-video mutant-equiv-m27 mutant-equiv-m29 mutant-equiv-m31
-mutant-equiv-video: mutant-equiv-m27 mutant-equiv-m31
+mutant-equiv-video: mutant-equiv-m27 mutant-equiv-m29 mutant-equiv-m31
 
 # M31 must be proved equivalent, and the same line with ones for padding
 # must fail at the skid buffer's input alone
@@ -81,8 +81,9 @@ mutant-equiv-m27:
 	  $(VIDEO_PROOF)/M27-control/eqy.log
 
 # M29 must pass both proofs. A first model frame that does not invalidate
-# must fail the first, and a guard that an invalidation leaves clear must
-# give a different answer within the bounded run
+# must fail the first and, without its strengthening, let a beat reach the
+# engine within the bounded run, and a guard that an invalidation leaves clear
+# must give a different answer within the bounded run
 mutant-equiv-m29:
 	$(call VIDEO_MAP_TREE,$(VIDEO_PROOF)/M29,$(VIDEO_MUTANTS) M29)
 	$(call VIDEO_SBY,$(VIDEO_PROOF)/M29,engine,PASS)
@@ -90,7 +91,8 @@ mutant-equiv-m29:
 	$(call VIDEO_MAP_TREE,$(VIDEO_PROOF)/M29-control-engine,$(VIDEO_MUTANTS) M29)
 	$(VIDEO_EDIT) $(VIDEO_PROOF)/M29-control-engine $(VIDEO_CONTROLS) C29E
 	$(call VIDEO_SBY,$(VIDEO_PROOF)/M29-control-engine,engine,FAIL)
-	grep "failed assertion line_map_pair.engine_after_invalidate" $(VIDEO_PROOF)/M29-control-engine/engine.log
+	$(call VIDEO_SBY,$(VIDEO_PROOF)/M29-control-engine,reach,FAIL)
+	grep "failed assertion line_map_pair.engine_after_invalidate" $(VIDEO_PROOF)/M29-control-engine/reach.log
 	$(call VIDEO_MAP_TREE,$(VIDEO_PROOF)/M29-control-map,$(VIDEO_CONTROLS) C29M)
 	$(call VIDEO_SBY,$(VIDEO_PROOF)/M29-control-map,lookup,FAIL)
 	grep "failed assertion line_map_pair.init_equal" $(VIDEO_PROOF)/M29-control-map/lookup.log

@@ -101,9 +101,72 @@ module line_map_pair
 
   assign line_in_map = (line_q < COORD_W'(MAX_HEIGHT));
 
+  // output queue occupancy, the depth being the controller's PIPE_DEPTH
+  localparam int unsigned QUEUE_DEPTH = 56;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  logic [QUEUE_PTR_W-1:0] queue_rd_ptr;
+  logic [QUEUE_PTR_W-1:0] queue_wr_ptr;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic [QUEUE_PTR_W:0] queue_fill;
+  logic [QUEUE_DEPTH-1:0] queue_slot_full;
+  logic [QUEUE_DEPTH-1:0] queue_slot_bypass;
+  logic frame_running;
+
+  // the controller's state codes
+  localparam logic [3:0] STATE_LINE = 4'd1;
+  localparam logic [3:0] STATE_PAD = 4'd2;
+  localparam logic [3:0] STATE_SKIP = 4'd3;
+  localparam logic [3:0] STATE_CUT = 4'd5;
+  localparam logic [3:0] STATE_START = 4'd9;
+
+  assign queue_rd_ptr = u_design.u_out_queue.rd_ptr_q;
+  assign queue_wr_ptr = u_design.u_out_queue.wr_ptr_q;
+  assign queue_count = u_design.u_out_queue.count_q;
+  assign queue_fill = (queue_wr_ptr >= queue_rd_ptr) ?
+      (QUEUE_PTR_W + 1)'(queue_wr_ptr - queue_rd_ptr) :
+      (QUEUE_PTR_W + 1)'(queue_wr_ptr) + (QUEUE_PTR_W + 1)'(QUEUE_DEPTH) -
+      (QUEUE_PTR_W + 1)'(queue_rd_ptr);
+
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (slot >= queue_rd_ptr) begin
+        queue_slot_full[slot] = (slot - queue_rd_ptr) < queue_count;
+      end else begin
+        queue_slot_full[slot] = (slot + QUEUE_DEPTH - queue_rd_ptr) < queue_count;
+      end
+      queue_slot_bypass[slot] = u_design.u_out_queue.mem_q[slot][$bits(egb_pix_t)];
+    end
+  end
+
+  assign frame_running = (4'(u_design.state_q) == STATE_LINE) ||
+      (4'(u_design.state_q) == STATE_PAD) || (4'(u_design.state_q) == STATE_CUT) ||
+      (4'(u_design.state_q) == STATE_SKIP);
+
   always_comb begin
     if (rst_n) begin
       engine_after_invalidate : assert (!fc_eng_valid || invalidated_q);
+
+      // strengthening for the engine induction, up to the first invalidation
+      // every frame started is a bypass frame, and so is every beat in flight
+      bypass_model_unseen : assert (invalidated_q || !u_design.model_seen_q);
+      bypass_start_snap : assert (invalidated_q || (4'(u_design.state_q) != STATE_START) ||
+          u_design.snap_next.cfg.bypass || u_design.snap_next.invalidate);
+      bypass_frame : assert (invalidated_q || !frame_running || u_design.bypass_q);
+      bypass_stage_a : assert (invalidated_q || !u_design.stage_a_valid_q ||
+          u_design.stage_a_q.bypass);
+      bypass_stage_b : assert (invalidated_q || !u_design.stage_b_valid_q ||
+          u_design.stage_b_q.bypass);
+      bypass_stage_c : assert (invalidated_q || !u_design.stage_c_valid_q ||
+          u_design.stage_c_q.bypass);
+      queue_pointers : assert ((queue_rd_ptr < QUEUE_PTR_W'(QUEUE_DEPTH)) &&
+          (queue_wr_ptr < QUEUE_PTR_W'(QUEUE_DEPTH)) &&
+          (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
+          ((queue_fill == (QUEUE_PTR_W + 1)'(queue_count)) ||
+          ((queue_fill == '0) && (queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH)))));
+      bypass_queue_slots : assert (invalidated_q || ((queue_slot_full & ~queue_slot_bypass) == '0));
+
       init_equal : assert (!invalidated_q || (u_design.u_line_map.lookup_line != line_q) ||
           (mutant_init == u_design.u_line_map.lookup_init));
 
