@@ -745,10 +745,41 @@ the three rows on their own. M31 is proved equivalent on the output stage that
 serves bypass frames alone (``mutant-equiv-m31``).
 
 A row that ``dv/mutants/resolved.tsv`` gives as proved equivalent (M19, M27,
-M31, M42) or as waived (M22, M29) is not simulated. Its status comes from its
+M29, M31, M42) or as waived (M22) is not simulated. Its status comes from its
 proof, which is a prerequisite of ``make mutants`` and fails the run when it
 does not pass, or from its written waiver. The proof of M27 treats the
 blender as a box, like the other units that never see the fetch's snapshot.
+
+M29 sets the line map's guard at reset. The guard decides only the map's
+answer, which reaches the engine as ``init`` of a beat, so
+``mutant-equiv-m29`` proves two facts on the frame controller by
+k-induction. The first is that no beat reaches the engine before the first
+invalidation after reset. It closes at depth 2 with the following asserted
+and proved as well: until then the model has not been seen, a start of
+frame in its start state either is a bypass frame or invalidates, a running
+frame is a bypass frame, and every beat in the zone lookup stages and in a
+filled place of the output queue is a bypass beat. The second is that from
+the first invalidation on the faulty map answers like the design's for any
+inputs of the map. The control of the first fact resets the controller's
+model-seen flag high, which fails the proof and, without the strengthening,
+lets a beat reach the engine 10 clocks after reset. The control of the
+second, a guard that an invalidation leaves clear, must give a different
+answer within 6 clocks.
+
+M22 inverts the tail flag of a frame's last burst when that burst ends on a
+half beat. The flag is read only by a later response of the same frame, and
+``mutant-equiv-m22`` shows equivalence under the engine's framing rules to a
+bounded depth of 11 clocks, outside the mutant run. No unbounded proof was
+made. The flag stays unread because the frame tag changes between the bursts
+of consecutive frames, and the burst queue takes its pushes without
+back-pressure, so a push into a full queue would drop bursts and with them
+that change. The queue task of the same target reaches such an overflow 18
+clocks after reset under the writeback's own interface rules (the framing,
+one credit per record or cut marker, and a record before every cut marker).
+In the block, only the frame controller's limit of four frames waiting for
+FRAME_DONE and the credits stand against such an overflow. The writeback
+checker asserts in every simulation that the queue never overflows, but no
+proof of that bound was made, so M22 stays waived.
 
 M68 runs ``mutant-test-top-gate``, which runs ``top_gate_blender_late``
 alone: a 1920x32 frame followed by frames cut after 2 to 10 pixels, so the
@@ -791,6 +822,8 @@ in CI. They are upper figures for a quiet machine.
      - 3 to 5 minutes
    * - ``mutant-equiv-m31``
      - 1.4 minutes
+   * - ``mutant-equiv-m29``
+     - 1.7 minutes
 
 A whole ``make -j2 mutants`` was not timed. With 19 rows on the whole
 top-level set, the mutant run alone would pass the hour on such a machine.
@@ -798,7 +831,7 @@ Moving the 13 rows of the output stage, the forks, the gate and the output
 port to ``mutant-test-top-chain`` leaves six rows on ``test-top``. The
 frame controller's rows could follow once a case subset has been checked to
 catch each of them, and the rows proved equivalent by a proof that the run
-also makes (M19, M27, M31, M42) could skip their simulation. Neither is done
+also makes (M19, M27, M29, M31, M42) could skip their simulation. Neither is done
 yet.
 
 Planned and not yet written

@@ -60,13 +60,16 @@ mutant-equiv-m19:
 
 # M22 differs from the design only for a record stream that breaks the engine's
 # framing, so it is checked on a miter under those rules, bounded, and the
-# control without the eof rule must fail on the line report
+# control without the eof rule must fail on the line report. The burst queue
+# must be shown to overflow under the writeback's interface rules.
 mutant-equiv-m22:
 	rm -rf $(DMA_PROOF)/M22
 	mkdir -p $(DMA_PROOF)/M22
-	cp $(DMA_WB_SOURCES) dv/mutants/equiv/M22.sby dv/mutants/equiv/M22_miter.sv $(DMA_PROOF)/M22/
+	cp $(DMA_WB_SOURCES) dv/mutants/equiv/M22.sby dv/mutants/equiv/M22_miter.sv \
+	  dv/mutants/equiv/M22_queue.sv $(DMA_PROOF)/M22/
 	python3 dv/mutants/equiv/apply.py dv/mutants/mutants.tsv M22 $(DMA_PROOF)/M22/egb_writeback_gate.sv
 	sed -i 's/^module egb_writeback$$/module egb_writeback_gate/' $(DMA_PROOF)/M22/egb_writeback_gate.sv
 	cd $(DMA_PROOF)/M22 && $(SBY) -f M22.sby > sby.log 2>&1 || { tail -20 sby.log; exit 1; }
 	grep "DONE (PASS" $(DMA_PROOF)/M22/M22_miter/logfile.txt
 	grep "failed assertion m22_miter.line_same" $(DMA_PROOF)/M22/M22_control/logfile.txt
+	grep "reached cover statement m22_queue.overflow" $(DMA_PROOF)/M22/M22_queue/logfile.txt
