@@ -9,7 +9,7 @@ module m22_queue
     input logic                                awready,
     input logic                                wready,
     input logic                                bvalid,
-    input logic        [              1:0]     bresp
+    input logic        [1:0]                   bresp
 );
 
   localparam int unsigned WB_CREDITS = 124;
