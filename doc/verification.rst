@@ -525,6 +525,13 @@ were made before the mask chain was connected at the top.
        stage still holds beats and padding when the next model frame
        arrives, which must wait for it, and again with the last one to four
        beats of the bypass frame held: bit exact
+   * - ``top_bypass_after_cut``
+     - 640x32 model frames cut in mid-line and at a line boundary while the
+       shadow classifier, the 5x5 morphology and the blender hold several
+       lines, each followed at once by a bypass frame that must wait until
+       the blender has removed the cut frame's candidates, with the input at
+       a quarter of the pixel rate so that the FIFO holds the waiting frame:
+       bit exact
    * - ``top_out_reset_chain_full``
      - reset while the chain holds several lines of a back-pressured 640x32
        frame, then a start of frame and a register read in the first cycle
@@ -821,10 +828,30 @@ with the blender two behind among them. M68 fails the same test in all four
 seeds as well. Both were seen in a run of the two rows on their own, and M68
 keeps its top-level case.
 
-M71 passes every top-level case that it was run on, ``top_bypass_cut_stall``
-and the runs of short cut frames of ``top_cut_tlast`` and
-``top_mask_cut_runs`` among them. The row is open and listed in the README's
-known issues.
+The top-level checker asserts the wait of the specification's Full bypass
+(Video streams and frames). At the first pixel of a bypass frame, and at that
+of the first model frame after a bypass run, the engine, the blender and the
+output stage must be empty and FRAME_DONE must have been raised for every
+earlier frame, and the output stage and the blender must never both hold
+beats. Copies of the frame controller without parts of that wait were seen
+to stop on these assertions in ``top_bypass_cut_stall``,
+``top_bypass_after_cut`` and a copy of ``top_bypass`` with write responses
+3,000 to 4,000 clocks late.
+
+M71 passes every top-level case that it was run on, ``top_bypass_cut_stall``,
+``top_bypass_after_cut`` and the runs of short cut frames of
+``top_cut_tlast`` and ``top_mask_cut_runs`` among them, and none of these
+assertions fires. The frame controller waits for FRAME_DONE of every earlier
+frame as well as for the two units, and each unit ends a frame only once it
+is empty. The blender removes a cut frame's remaining candidates before it
+sends the completion beats and pulses ``denoise_fc_eof``, and the output
+stage pulses its end of frame when the last beat has left its skid buffer.
+With every earlier frame done, both units are idle, so the fault's OR gives
+the design's AND. A copy of the top-level checker that counted the clocks
+with every frame done and either unit busy found none in seven cut and
+bypass cases. The specification does not require that order, so the join
+stays, and the row stays open because the argument is not proved. It is
+listed in the README's known issues.
 
 Run time
 ~~~~~~~~
