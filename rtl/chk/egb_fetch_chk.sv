@@ -11,7 +11,9 @@ module egb_fetch_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic                              fc_fetch_start,
+    input egb_snap_t                         fc_fetch_snap,
     input logic                              eng_fetch_cut,
+    input logic                              fetch_fc_idle,
     input logic                              start_held_q,
     input logic                              start_take,
     input logic                              start_follows,
@@ -36,7 +38,16 @@ module egb_fetch_chk
     input logic                              m_axi_model_arready,
     input logic           [MODEL_ADDR_W-1:0] m_axi_model_araddr,
     input logic           [             7:0] m_axi_model_arlen,
-    input logic                              m_axi_model_rvalid
+    input logic           [  MODEL_ID_W-1:0] m_axi_model_arid,
+    input logic           [             2:0] m_axi_model_arsize,
+    input logic           [             1:0] m_axi_model_arburst,
+    input logic                              m_axi_model_arlock,
+    input logic           [             3:0] m_axi_model_arcache,
+    input logic           [             2:0] m_axi_model_arprot,
+    input logic           [             3:0] m_axi_model_arqos,
+    input logic                              m_axi_model_rvalid,
+    input logic                              m_axi_model_rready,
+    input logic                              m_axi_model_rlast
 );
 
   logic [MODEL_ADDR_W-1:0] frame_base_q;
@@ -78,6 +89,223 @@ module egb_fetch_chk
       ((fence_ahead == '0) && wb_fetch_fence.closed) ||
       ((fence_ahead == '0) && !wait_closed_q &&
        (32'(wb_fetch_fence.lines_done) > burst_last_line))));
+
+  // reference sequencer, the frame being read and the start held behind it
+  localparam int unsigned DRAIN_BASE = 24;
+
+  logic ref_held_q;
+  logic [MODEL_ADDR_W-1:0] ref_held_base_q;
+  int unsigned ref_held_pairs_q;
+  int unsigned ref_held_total_q;
+  logic [FRAME_SEQ_W-1:0] ref_held_seq_q;
+  logic ref_held_geom_q;
+  logic ref_cur_valid_q;
+  logic [MODEL_ADDR_W-1:0] ref_cur_base_q;
+  int unsigned ref_cur_pairs_q;
+  int unsigned ref_cur_total_q;
+  int unsigned ref_cur_next_q;
+  logic [FRAME_SEQ_W-1:0] ref_cur_seq_q;
+  logic ref_cur_geom_q;
+  logic ref_cur_fenced_q;
+  logic ref_cur_stopped_q;
+  logic ref_cur_one_more_q;
+  logic ref_prev_valid_q;
+  logic [FRAME_SEQ_W-1:0] ref_prev_seq_q;
+  logic ref_held_follows;
+  logic ref_cur_active;
+  logic ar_new_frame;
+  logic [MODEL_ADDR_W-1:0] want_base;
+  int unsigned want_pairs;
+  int unsigned want_total;
+  int unsigned want_first;
+  logic want_prev_valid;
+  logic want_geom;
+  logic [MODEL_ADDR_W-1:0] want_addr;
+  int unsigned want_beats;
+  int unsigned want_last_rec;
+  int unsigned want_last_line;
+  logic want_fence_ok;
+
+  assign ref_held_follows = (ref_held_seq_q == ref_cur_seq_q + 1'b1);
+  assign ref_cur_active = ref_cur_valid_q && (ref_cur_next_q < ref_cur_total_q) &&
+      (!ref_cur_stopped_q || ref_cur_one_more_q);
+  assign ar_new_frame = !ref_cur_active;
+
+  // which frame the fence shows
+  // The fence leaves a frame only for a newer one, and every frame it shows
+  // opens before it closes. A frame shown after the first read of a frame,
+  // with that frame's sequence number, is therefore that frame, even where a
+  // bypass run made an older frame's number alias with it.
+  logic cur_opened_q;
+  logic prev_opened_q;
+  logic fence_shows_cur;
+  logic fence_shows_prev;
+
+  assign fence_shows_cur = ref_cur_valid_q && (wb_fetch_fence.seq == ref_cur_seq_q) &&
+      (cur_opened_q || !wb_fetch_fence.closed);
+  assign fence_shows_prev = !fence_shows_cur && ref_prev_valid_q &&
+      (wb_fetch_fence.seq == ref_prev_seq_q) && (prev_opened_q || !wb_fetch_fence.closed);
+
+  always_comb begin
+    if (ar_new_frame) begin
+      want_base = ref_held_base_q;
+      want_pairs = ref_held_pairs_q;
+      want_total = ref_held_total_q;
+      want_first = 0;
+      want_prev_valid = ref_cur_valid_q && ref_held_follows;
+      want_geom = ref_held_geom_q;
+    end else begin
+      want_base = ref_cur_base_q;
+      want_pairs = ref_cur_pairs_q;
+      want_total = ref_cur_total_q;
+      want_first = ref_cur_next_q;
+      want_prev_valid = ref_prev_valid_q && ref_cur_fenced_q;
+      want_geom = ref_cur_geom_q;
+    end
+    want_addr  = want_base + MODEL_ADDR_W'({want_first, 5'd0});
+    want_beats = (want_total - want_first + 1) >> 1;
+    if (64 - int'(want_addr[11:6]) < want_beats) begin
+      want_beats = 64 - int'(want_addr[11:6]);
+    end
+    if (BURST_MAX_BEATS < want_beats) begin
+      want_beats = BURST_MAX_BEATS;
+    end
+    want_last_rec = want_first + (want_beats * 2) - 1;
+    if (want_last_rec >= want_total) begin
+      want_last_rec = want_total - 1;
+    end
+    want_last_line = (want_pairs == 0) ? 0 : (want_last_rec / want_pairs);
+    want_fence_ok = !want_prev_valid || (!ar_new_frame && fence_shows_cur) ||
+        ((ar_new_frame ? fence_shows_cur : fence_shows_prev) && (wb_fetch_fence.closed ||
+        (!want_geom && (int'(wb_fetch_fence.lines_done) > want_last_line))));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_held_q <= 1'b0;
+      ref_cur_valid_q <= 1'b0;
+      ref_cur_stopped_q <= 1'b0;
+      ref_cur_one_more_q <= 1'b0;
+      ref_prev_valid_q <= 1'b0;
+      ref_cur_fenced_q <= 1'b0;
+      cur_opened_q <= 1'b0;
+      prev_opened_q <= 1'b0;
+    end else begin
+      if (fc_fetch_start) begin
+        ref_held_q <= 1'b1;
+      end
+      if (ar_fire && ar_new_frame) begin
+        ref_held_q <= 1'b0;
+        ref_cur_valid_q <= 1'b1;
+        ref_prev_valid_q <= ref_cur_valid_q;
+        ref_cur_fenced_q <= ref_held_follows;
+        ref_cur_stopped_q <= 1'b0;
+        ref_cur_one_more_q <= 1'b0;
+      end else if (eng_fetch_cut) begin
+        ref_cur_stopped_q  <= 1'b1;
+        ref_cur_one_more_q <= m_axi_model_arvalid && !m_axi_model_arready && !ar_new_frame;
+      end else if (ar_fire) begin
+        ref_cur_one_more_q <= 1'b0;
+      end
+      if (ar_fire && ar_new_frame) begin
+        prev_opened_q <= cur_opened_q || !wb_fetch_fence.closed;
+        cur_opened_q  <= 1'b0;
+      end else if (!wb_fetch_fence.closed) begin
+        prev_opened_q <= 1'b1;
+        cur_opened_q  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fc_fetch_start) begin
+      ref_held_base_q <= {fc_fetch_snap.cfg.model_base[MODEL_ADDR_W-1:6], 6'd0};
+      ref_held_pairs_q <= int'(fc_fetch_snap.cfg.width[COORD_W-1:1]);
+      ref_held_total_q <= int'(fc_fetch_snap.cfg.width[COORD_W-1:1]) *
+          int'(fc_fetch_snap.cfg.height);
+      ref_held_seq_q <= fc_fetch_snap.seq;
+      ref_held_geom_q <= fc_fetch_snap.geom_change;
+    end
+    if (ar_fire) begin
+      ref_cur_next_q <= want_first + (want_beats * 2);
+      if (ar_new_frame) begin
+        ref_cur_base_q  <= ref_held_base_q;
+        ref_cur_pairs_q <= ref_held_pairs_q;
+        ref_cur_total_q <= ref_held_total_q;
+        ref_cur_seq_q   <= ref_held_seq_q;
+        ref_cur_geom_q  <= ref_held_geom_q;
+        ref_prev_seq_q  <= ref_cur_seq_q;
+      end
+    end
+  end
+
+  // read bursts accepted and not yet finished on R
+  int unsigned bursts_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_open_q <= 0;
+    end else begin
+      bursts_open_q <= bursts_open_q + int'(ar_fire) -
+          int'(m_axi_model_rvalid && m_axi_model_rready && m_axi_model_rlast);
+    end
+  end
+
+  // one frame started while idle, with a memory and an engine that never wait
+  // The proof bounds a 32-record frame by 56 cycles. The bound here keeps its
+  // 24 cycles of latency and adds one cycle per record delivered.
+  logic drain_watch_q;
+  int unsigned drain_since_q;
+  int unsigned drain_limit_q;
+  logic drain_env_ok;
+
+  assign drain_env_ok = m_axi_model_arready && fetch_eng_ready && !eng_fetch_cut &&
+      (m_axi_model_rvalid == (bursts_open_q != 0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_watch_q <= 1'b0;
+      drain_since_q <= 0;
+      drain_limit_q <= 0;
+    end else if (fc_fetch_start) begin
+      drain_watch_q <= fetch_fc_idle && drain_env_ok;
+      drain_since_q <= 1;
+      drain_limit_q <= DRAIN_BASE + int'(fc_fetch_snap.cfg.width[COORD_W-1:1]) *
+          int'(fc_fetch_snap.cfg.height);
+    end else if (drain_watch_q) begin
+      drain_watch_q <= drain_env_ok && (drain_since_q < drain_limit_q);
+      drain_since_q <= drain_since_q + 1;
+    end
+  end
+
+  // reference rules on AR
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_model_arvalid && ar_new_frame |-> ref_held_q)
+  else $error("read burst of a frame with no start held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_model_arvalid |-> m_axi_model_araddr == want_addr)
+  else $error("read burst not at the next record of its frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_model_arvalid |-> int'(m_axi_model_arlen) + 1 == want_beats)
+  else $error("read burst length other than 16 beats, the 4 KB page or the frame end");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_model_arvalid |-> want_fence_ok)
+  else $error("read burst presented before the fence allows its last line");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bursts_open_q <= FETCH_OUTSTANDING)
+  else $error("more read bursts open on AR and R than allowed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_axi_model_arid == MODEL_ARID) && (m_axi_model_arsize == 3'd6) &&
+      (m_axi_model_arburst == 2'b01) && !m_axi_model_arlock && (m_axi_model_arcache == 4'b0011) &&
+      (m_axi_model_arprot == 3'b000) && (m_axi_model_arqos == 4'd0))
+  else $error("fixed AR attribute changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_watch_q && drain_env_ok && (drain_since_q >= drain_limit_q) |->
+      fetch_fc_idle && ref_cur_valid_q && (ref_cur_next_q >= ref_cur_total_q))
+  else $error("frame not read and delivered in time with nothing waiting");
 
   // address channel rules
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,7 +361,7 @@ module egb_fetch_chk
 
   // fields not checked here
   logic unused_fields;
-  assign unused_fields = wb_fetch_fence.open;
+  assign unused_fields = ^{wb_fetch_fence.open, fc_fetch_snap.invalidate};
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

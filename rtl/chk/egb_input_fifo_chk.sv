@@ -1,6 +1,7 @@
 // the assertions sample rst_n in disable iff, which is not a flop use of the reset
 /* verilator lint_off SYNCASYNCNET */
 module egb_input_fifo_chk #(
+    parameter int unsigned ENTRY_W = 22,
     parameter int unsigned DEPTH = 4096,
     parameter int unsigned WORD_ENTRIES = 11,
     parameter int unsigned RAM_WORDS = 373,
@@ -12,6 +13,10 @@ module egb_input_fifo_chk #(
     input logic                   rst_n,
     input logic                   push_fire,
     input logic                   pop_fire,
+    input logic                   push_full,
+    input logic                   pop_valid,
+    input logic [    ENTRY_W-1:0] push_data,
+    input logic [    ENTRY_W-1:0] pop_data,
     input logic [    INDEX_W-1:0] pack_count_q,
     input logic                   pack_to_word,
     input logic                   write_valid_q,
@@ -23,6 +28,62 @@ module egb_input_fifo_chk #(
     input logic                   slot_head_done,
     input logic [    COUNT_W-1:0] count_q
 );
+
+  localparam int unsigned STALL_LIMIT = 3;
+
+  logic tracking_q;
+  logic [COUNT_W-1:0] ahead_q;
+  logic [ENTRY_W-1:0] tracked_q;
+  logic track_push;
+  logic track_due;
+  logic [3:0] stall_q;
+
+  // one beat followed at a time, with the count of beats ahead of it
+  assign track_push = push_fire && !tracking_q;
+  assign track_due  = tracking_q && (ahead_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+      ahead_q <= '0;
+    end else if (track_push) begin
+      tracking_q <= 1'b1;
+      ahead_q <= count_q - COUNT_W'(pop_fire);
+    end else if (tracking_q && pop_fire) begin
+      tracking_q <= (ahead_q != '0);
+      ahead_q <= ahead_q - COUNT_W'(ahead_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_push) begin
+      tracked_q <= push_data;
+    end
+  end
+
+  // cycles with beats inside and none offered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+    end else if ((count_q != '0) && !pop_valid) begin
+      stall_q <= stall_q + 4'(stall_q != '1);
+    end else begin
+      stall_q <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) push_full == (count_q == COUNT_W'(DEPTH)))
+  else $error("fifo full flag other than at the depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> count_q != '0)
+  else $error("fifo offers a beat while empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_fire && track_due |-> pop_data == tracked_q)
+  else $error("fifo beat lost, duplicated or out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stall_q < 4'(STALL_LIMIT))
+  else $error("fifo holds beats and offers none for three cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH))
   else $error("fifo count over its depth");

@@ -3,29 +3,36 @@
 module egb_regs_chk
   import egb_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              apb_psel,
-    input logic                              apb_penable,
-    input logic                              apb_pwrite,
-    input logic     [  APB_ADDR_W-1:0]       apb_paddr,
-    input logic     [  APB_DATA_W-1:0]       apb_pwdata,
-    input logic     [APB_DATA_W/8-1:0]       apb_pstrb,
-    input logic     [             2:0]       apb_pprot,
-    input logic                              apb_pready,
-    input logic                              apb_pslverr,
-    input logic                              irq,
-    input logic                              fc_regs_commit,
-    input egb_cfg_t                          regs_cfg,
-    input egb_cfg_t                          cfg_shadow_q,
-    input logic                              ctrl_hold_q,
-    input logic                              write_fire,
-    input logic     [    EVENTS_W-1:0]       irq_status_q,
-    input logic     [    EVENTS_W-1:0]       irq_enable_q,
-    input logic     [             7:0]       error_clear,
-    input logic     [             7:0]       error_increment,
-    input logic     [             7:0][15:0] error_count_q
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 apb_psel,
+    input logic                                 apb_penable,
+    input logic                                 apb_pwrite,
+    input logic        [  APB_ADDR_W-1:0]       apb_paddr,
+    input logic        [  APB_DATA_W-1:0]       apb_pwdata,
+    input logic        [APB_DATA_W/8-1:0]       apb_pstrb,
+    input logic        [             2:0]       apb_pprot,
+    input logic                                 apb_pready,
+    input logic                                 apb_pslverr,
+    input logic                                 irq,
+    input logic                                 fc_regs_commit,
+    input egb_events_t                          regs_events,
+    input egb_cfg_t                             regs_cfg,
+    input egb_cfg_t                             cfg_shadow_q,
+    input logic                                 ctrl_hold_q,
+    input logic                                 write_fire,
+    input logic        [    EVENTS_W-1:0]       irq_status_q,
+    input logic        [    EVENTS_W-1:0]       irq_enable_q,
+    input logic        [             7:0]       error_clear,
+    input logic        [             7:0]       error_increment,
+    input logic        [             7:0][15:0] error_count_q
 );
+
+  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned ERROR_COUNT_W = 16;
+  localparam logic [APB_ADDR_W-3:0] WORD_IRQ_STATUS = 10'(12'h010 >> 2);
+  localparam logic [APB_ADDR_W-3:0] WORD_IRQ_ENABLE = 10'(12'h014 >> 2);
+  localparam logic [APB_ADDR_W-3:0] WORD_COUNT_FIRST = 10'(12'h0C0 >> 2);
 
   logic apb_setup;
   logic apb_access;
@@ -56,6 +63,60 @@ module egb_regs_chk
 
   assign apb_setup  = apb_psel && !apb_penable;
   assign apb_access = apb_psel && apb_penable;
+
+  // reference registers, written in the cycle the transfer completes
+  logic apb_complete;
+  logic [APB_DATA_W-1:0] strobe_mask;
+  logic [EVENTS_W-1:0] written_bits;
+  logic status_write;
+  logic enable_write;
+  logic [COUNTERS-1:0] count_write;
+  logic [EVENTS_W-1:0] status_ref_q;
+  logic [EVENTS_W-1:0] enable_ref_q;
+  logic [EVENTS_W-1:0] clash_q;
+  logic [COUNTERS-1:0][ERROR_COUNT_W:0] count_ref_q;
+
+  assign apb_complete = apb_access && apb_pready;
+
+  always_comb begin
+    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      strobe_mask[lane*8+:8] = {8{apb_pstrb[lane]}};
+    end
+  end
+
+  assign written_bits = EVENTS_W'(apb_pwdata & strobe_mask);
+  assign status_write = apb_complete && apb_pwrite &&
+      (apb_paddr[APB_ADDR_W-1:2] == WORD_IRQ_STATUS);
+  assign enable_write = apb_complete && apb_pwrite &&
+      (apb_paddr[APB_ADDR_W-1:2] == WORD_IRQ_ENABLE);
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_count_write
+    assign count_write[counter] = apb_complete && apb_pwrite &&
+        (apb_paddr[APB_ADDR_W-1:2] == WORD_COUNT_FIRST + 10'(counter));
+  end
+
+  // counted without a ceiling and compared against the saturated value
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_ref_q <= '0;
+      enable_ref_q <= '0;
+      clash_q <= '0;
+      count_ref_q <= '0;
+    end else begin
+      status_ref_q <= (status_write ? (status_ref_q & ~written_bits) : status_ref_q) | regs_events;
+      if (enable_write) begin
+        enable_ref_q <= (enable_ref_q & ~EVENTS_W'(strobe_mask)) | written_bits;
+      end
+      clash_q <= status_write ? (written_bits & regs_events) : '0;
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        if (count_write[counter]) begin
+          count_ref_q[counter] <= (ERROR_COUNT_W + 1)'(regs_events[int'(EV_OVERFLOW)+counter]);
+        end else if (regs_events[int'(EV_OVERFLOW)+counter] && (count_ref_q[counter] != '1)) begin
+          count_ref_q[counter] <= count_ref_q[counter] + 1'b1;
+        end
+      end
+    end
+  end
 
   // apb manager side
   assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel)
@@ -105,6 +166,15 @@ module egb_regs_chk
   )))
   else $error("irq does not follow status and enable");
 
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_status_q & clash_q) == clash_q)
+  else $error("W1C write cleared a status bit set in the same cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) irq_status_q == status_ref_q)
+  else $error("IRQ_STATUS differs from the register rules");
+
+  assert property (@(posedge clk) disable iff (!rst_n) irq_enable_q == enable_ref_q)
+  else $error("IRQ_ENABLE differs from the register rules");
+
   // active copy changes only at a commit
   assert property (@(posedge clk) disable iff (!rst_n) !$past(fc_regs_commit) |-> $stable(regs_cfg))
   else $error("active configuration changed without a commit");
@@ -141,6 +211,10 @@ module egb_regs_chk
 
   // error counters never wrap
   for (genvar counter = 0; counter < 8; counter++) begin : g_counter
+    assert property (@(posedge clk) disable iff (!rst_n)
+        error_count_q[counter] == ((count_ref_q[counter] > (ERROR_COUNT_W + 1)'(16'hFFFF)) ?
+        16'hFFFF : ERROR_COUNT_W'(count_ref_q[counter])))
+    else $error("error counter differs from its event count");
     assert property (@(posedge clk) disable iff (!rst_n) ($past(
         error_count_q[counter]
     ) == 16'hFFFF) && !$past(
@@ -184,6 +258,7 @@ bind egb_regs egb_regs_chk u_egb_regs_chk (
     .apb_pslverr(apb_pslverr),
     .irq(irq),
     .fc_regs_commit(fc_regs_commit),
+    .regs_events(regs_events),
     .regs_cfg(regs_cfg),
     .cfg_shadow_q(cfg_shadow_q),
     .ctrl_hold_q(ctrl_hold_q),

@@ -1,5 +1,6 @@
 bind egb_frame_ctrl egb_frame_ctrl_chk u_frame_ctrl_chk (.*);
 bind egb_input_fifo egb_input_fifo_chk #(
+    .ENTRY_W(ENTRY_W),
     .DEPTH(DEPTH),
     .WORD_ENTRIES(WORD_ENTRIES),
     .RAM_WORDS(RAM_WORDS)
