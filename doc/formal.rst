@@ -254,6 +254,260 @@ The saturation of the error counters is proved, but no planted fault shows
 that the proof would catch a wrap, because a counterexample needs 65,535
 events and the PDR run did not find one within 500 seconds.
 
+Assertions in simulation
+------------------------
+
+Every property that a proof asserts about its unit is also written as a
+concurrent assertion in the unit's bound checker in ``rtl/chk``, so it is
+checked in every simulation that compiles the checker: the register file in
+``test-regs``, the fetch and the writeback in ``test-dma``, and all five units
+in ``test-top``. Where a proof compares the unit with reference state of its
+harness, the checker holds the same reference state. The assumptions of the
+harnesses are not repeated, because in simulation the testbench and the
+neighbouring units drive the inputs. The covers have no counterpart.
+
+The checkers differ from the harnesses where a simulation cannot choose a
+value freely:
+
+* The line map is compared with the reference rule on every line, not on one
+  chosen line. The frames since the last invalidation are counted from the
+  steps of the frame sequence number.
+* The input FIFO checker follows one beat at a time, the first beat pushed
+  while none is followed, and compares the whole entry when it is popped.
+* The fetch checker finds the frame that the fence shows from the fence
+  itself. The fence moves only to newer frames and opens every frame before
+  it closes it, so a fence that carries a frame's sequence number and has been
+  seen open since that frame's first read shows that frame, even where a
+  bypass run made an older frame's number alias with it.
+* The drain bound of the fetch is 24 clocks plus one clock per record, which
+  is the proof's 56 clocks for a 32-record frame. It is checked for a start
+  taken while the fetch is idle, for as long as ``arready`` and
+  ``fetch_eng_ready`` stay high, no cut arrives and every R beat is returned
+  as soon as it is owed. The bound for larger frames is not proved.
+* The writeback checker takes its frames from the engine's ``sof`` and
+  ``eof`` flags and snapshots, counts lines in records of each frame's own
+  width, holds 16 frames and 32 accepted bursts, and fails if more are open.
+
+The checker assertions are named below by their failure message. Those
+marked present before were stated by the checkers already.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Proof assertion
+     - Proof task
+     - Checker and assertion message
+   * - ``map_clear_rule``
+     - line_map.prove
+     - ``egb_line_map_chk``: line bit cleared other than by a current OKAY
+       report
+   * - ``map_matches_spec``
+     - line_map.prove
+     - ``egb_line_map_chk``: line lookup differs from the reference rule
+   * - ``map_bit_state``
+     - line_map.prove
+     - ``egb_line_map_chk``: line map differs from the reference rule
+   * - ``guard_only_after_invalidate``
+     - line_map.prove
+     - ``egb_line_map_chk``: guard set without an invalidation
+   * - ``guard_distance``
+     - line_map.prove
+     - ``egb_line_map_chk``: guard sequence number out of step with the frames
+       started
+   * - ``guard_dropped_late``
+     - line_map.prove
+     - ``egb_line_map_chk``: guard dropped early
+   * - ``w1c_keeps_set``
+     - regs.prove
+     - ``egb_regs_chk``: W1C write cleared a status bit set in the same cycle
+   * - ``status_matches``
+     - regs.prove
+     - ``egb_regs_chk``: IRQ_STATUS differs from the register rules
+   * - ``enable_matches``
+     - regs.prove
+     - ``egb_regs_chk``: IRQ_ENABLE differs from the register rules
+   * - ``irq_follows``
+     - regs.prove
+     - ``egb_regs_chk``: irq does not follow status and enable (present before,
+       equal to the proof's reference together with the two above)
+   * - ``counter_matches``
+     - regs.prove
+     - ``egb_regs_chk``: error counter differs from its event count
+   * - ``counter_no_wrap``
+     - regs.prove
+     - ``egb_regs_chk``: error counter wrapped (present before)
+   * - ``fifo_capacity``
+     - input_fifo.prove, prove_wide
+     - ``egb_input_fifo_chk``: fifo count over its depth (present before)
+   * - ``fifo_full_flag``
+     - input_fifo.prove, prove_wide
+     - ``egb_input_fifo_chk``: fifo full flag other than at the depth
+   * - ``fifo_no_underflow``
+     - input_fifo.prove, prove_wide
+     - ``egb_input_fifo_chk``: fifo offers a beat while empty
+   * - ``fifo_once_in_order``
+     - input_fifo.prove, prove_wide
+     - ``egb_input_fifo_chk``: fifo beat lost, duplicated or out of order
+   * - ``fifo_progress``
+     - input_fifo.prove, prove_wide
+     - ``egb_input_fifo_chk``: fifo holds beats and offers none for three
+       cycles
+   * - ``read_expected``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: read burst of a frame with no start held
+   * - ``read_in_order``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: read burst not at the next record of its frame
+   * - ``read_length``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: read burst length other than 16 beats, the 4 KB page
+       or the frame end
+   * - ``read_no_4k_cross``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: read burst too long, misaligned or crossing 4 KB
+       (present before)
+   * - ``read_fence``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: read burst presented before the fence allows its last
+       line
+   * - ``read_outstanding``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: more read bursts open on AR and R than allowed
+   * - ``read_attributes``
+     - fetch.bmc, short
+     - ``egb_fetch_chk``: fixed AR attribute changed
+   * - ``frame_drained``
+     - fetch.progress
+     - ``egb_fetch_chk``: frame not read and delivered in time with nothing
+       waiting
+   * - ``write_in_order``
+     - writeback.bmc
+     - ``egb_writeback_chk``: write burst not at the next address of its frame
+   * - ``write_split``
+     - writeback.bmc
+     - ``egb_writeback_chk``: write burst split other than at 16 beats, a 4 KB
+       page or the frame end
+   * - ``write_only_received``
+     - writeback.bmc
+     - ``egb_writeback_chk``: write burst covers records not yet received
+   * - ``write_no_4k_cross``
+     - writeback.bmc
+     - ``egb_writeback_chk``: write burst too long, misaligned or crossing 4 KB
+       (present before)
+   * - ``write_outstanding``
+     - writeback.bmc
+     - ``egb_writeback_chk``: more than 16 writes outstanding on AW and B
+   * - ``write_data_after_address``
+     - writeback.bmc
+     - ``egb_writeback_chk``: W beat ahead of its AW (present before)
+   * - ``write_last_beat``
+     - writeback.bmc
+     - ``egb_writeback_chk``: wlast not on the last beat of its burst
+   * - ``write_strobe``
+     - writeback.bmc
+     - ``egb_writeback_chk``: wstrb other than the low half on the last beat of
+       an odd frame
+   * - ``write_attributes``
+     - writeback.bmc
+     - ``egb_writeback_chk``: fixed AW attribute changed
+   * - ``fence_reset``
+     - writeback.bmc
+     - ``egb_writeback_chk``: fence left its reset value before a response
+   * - ``fence_frame``
+     - writeback.bmc
+     - ``egb_writeback_chk``: fence shows a frame other than that of the last
+       response
+   * - ``fence_lines_acked``
+     - writeback.bmc
+     - ``egb_writeback_chk``: fence counts a line not wholly acknowledged
+   * - ``fence_closed_acked``
+     - writeback.bmc
+     - ``egb_writeback_chk``: fence closed before its frame ended and was
+       acknowledged
+   * - ``fence_open_flag``
+     - writeback.bmc
+     - ``egb_writeback_chk``: fence open flag not the inverse of closed
+   * - ``report_acked``
+     - writeback.bmc
+     - ``egb_writeback_chk``: line reported before its records were
+       acknowledged
+   * - ``report_in_order``
+     - writeback.bmc
+     - ``egb_writeback_chk``: line reports out of order
+
+Every planted fault of the list was also applied to a copy of the sources,
+and a simulation that binds the unit's checker was run on the copy with the
+error limit raised, so that every failing assertion was counted. The fetch
+and writeback faults ran the ``FETCH_OUTSTANDING`` 8 build of ``test-dma``
+with ``--set all``, the register faults ``test-regs``, and the FIFO and line
+map faults single top-level cases. Assertions that were present before and
+failed as well are not listed. The FIFO bypass fault passed
+``top_main_mono_64x32``, ``top_input_errors``, ``top_out_overflow`` and seven
+other cases and failed only in the cases with long output stalls
+(``top_out_stall_128x64`` and ``top_mask_cut_runs``). The line map fault
+passed ``top_color_switch``. These runs are not a make target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Fault
+     - Run on the copy
+     - New checker assertions that failed
+   * - FIFO bypass overtakes the RAM
+     - ``top_out_stall_128x64``
+     - fifo holds beats and offers none for three cycles, fifo beat lost,
+       duplicated or out of order
+   * - FIFO skips an entry
+     - ``top_main_mono_64x32``
+     - fifo beat lost, duplicated or out of order (the twin of the failing
+       proof assertion, fifo offers a beat while empty, did not fail)
+   * - line map without the guard
+     - ``top_cut_invalidate``
+     - line map differs from the reference rule, line lookup differs from the
+       reference rule, line bit cleared other than by a current OKAY report
+   * - W1C wins over an event
+     - ``test-regs``
+     - IRQ_STATUS differs from the register rules, W1C write cleared a status
+       bit set in the same cycle
+   * - unmasked interrupt
+     - ``test-regs``
+     - irq does not follow status and enable (present before, the twin of
+       ``irq_follows``)
+   * - counter clear drops an event
+     - ``test-regs``
+     - error counter differs from its event count
+   * - fence compared with the burst's last line by ``>=``
+     - ``test-dma``
+     - read burst presented before the fence allows its last line
+   * - 4 KB page ignored on reads
+     - ``test-dma``
+     - read burst length other than 16 beats, the 4 KB page or the frame end
+   * - one read burst too many
+     - ``test-dma``
+     - more read bursts open on AR and R than allowed
+   * - write burst closed one beat before the page end
+     - ``test-dma``
+     - write burst split other than at 16 beats, a 4 KB page or the frame end
+   * - line reported one line early
+     - ``test-dma``
+     - line reported before its records were acknowledged, fence counts a line
+       not wholly acknowledged
+   * - read skips a beat after a page
+     - ``test-dma``
+     - read burst not at the next record of its frame
+   * - burst sequencer hangs
+     - ``test-dma``
+     - frame not read and delivered in time with nothing waiting
+   * - fence opens closed
+     - ``test-dma``
+     - fence closed before its frame ended and was acknowledged, fence open
+       flag not the inverse of closed
+   * - fence trusted across a bypass run
+     - ``test-dma``
+     - read burst presented before the fence allows its last line
+
 Limits
 ------
 
