@@ -442,11 +442,13 @@ error limit raised, so that every failing assertion was counted. The fetch
 and writeback faults ran the ``FETCH_OUTSTANDING`` 8 build of ``test-dma``
 with ``--set all``, the register faults ``test-regs``, and the FIFO and line
 map faults single top-level cases. Assertions that were present before and
-failed as well are not listed. The FIFO bypass fault passed
-``top_main_mono_64x32``, ``top_input_errors``, ``top_out_overflow`` and seven
-other cases and failed only in the cases with long output stalls
-(``top_out_stall_128x64`` and ``top_mask_cut_runs``). The line map fault
-passed ``top_color_switch``. These runs are not a make target.
+failed as well are not listed. Of the twelve top-level cases tried on the
+FIFO bypass fault, it failed only ``top_out_stall_128x64`` and
+``top_mask_cut_runs``. It passed ``top_main_mono_64x32``,
+``top_input_errors``, ``top_out_overflow`` and seven others, because the
+bypass overtakes the RAM only where the last RAM word is read in the clock
+that a new word is packed. The line map fault passed ``top_color_switch``.
+These runs are not a make target.
 
 .. list-table::
    :header-rows: 1
