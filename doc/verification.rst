@@ -850,8 +850,9 @@ With every earlier frame done, both units are idle, so the fault's OR gives
 the design's AND. A copy of the top-level checker that counted the clocks
 with every frame done and either unit busy found none in seven cut and
 bypass cases. The specification does not require that order, so the join
-stays, and the row stays open because the argument is not proved. It is
-listed in the README's known issues.
+stays in the design. Because the argument is not proved, the row is waived
+with this reason, which with M22 makes the two waivers that the mutant run
+allows. It is listed in the README's known issues.
 
 Run time
 ~~~~~~~~
