@@ -87,7 +87,11 @@ conditions:
   frame after reset, does not invalidate the model. A later frame with
   ``invalidate``, a bypass frame and the first model frame after it wait for
   the pipeline to drain, and a cut frame adds the completion of its last
-  output line. These frames cost more than ``O`` and are not covered.
+  output line. These frames cost more than ``O`` and are not covered. A
+  bypass frame right after a cut model frame also waits until the denoise
+  blender has removed the cut frame's remaining candidates, one per clock,
+  which can take about as many clocks as the lines between the blender's
+  result and class sides hold (about 8W with the 5x5 morphology).
 * ``R`` is at most 480 clocks, the largest latency at which the fetch keeps
   up with a line of 3840 pixels without blanking at ``FETCH_OUTSTANDING`` 8.
   ``m_axi_model_arready`` may be low only while the latency stays within
