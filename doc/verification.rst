@@ -14,7 +14,7 @@ top-level testbench also fails when no output beat has been taken for
 200,000 clocks with ``m_axis_video_tready`` high while the model still
 expects beats (case key ``progress_clocks``, 0 turns it off). Bound
 checker modules hold each unit's concurrent assertions and are compiled into
-every simulation.
+every simulation except that of ``test-stats-gate`` (see its entry below).
 
 Models
 ------
@@ -203,6 +203,29 @@ Testbenches
        a copy of the model were each caught, among them the target left at
        ``mu_match`` and the trust by confidence kept for a matched pixel near
        the rank-0 mean
+   * - ``test-stats-gate``
+     - snapshot gate
+     - the gate alone against the testbench's own model of the hold rule on
+       seeds 1 to 4, with ``gate_eng_valid`` and ``gate_fc_ready`` compared
+       in every clock and the beats passed counted at both ports. Directed
+       cases put the statistics unit two frames behind, the blender two
+       behind while the statistics unit keeps up, and both, and check that
+       later beats of a frame still pass and that a held first beat enters
+       in the clock after the releasing start. Random traffic offers beats
+       with and without ``sof`` under a toggling engine ready, and a unit
+       starts a frame only while it has one that entered and that it has not
+       started. Sixteen pairs of start rates make each unit lag by 0, 1 and 2
+       frames in every combination, with starts in the clock of a frame
+       entering. Resets fall in mid-clock while frames are held, and a beat
+       is offered in the first clock after each. A run fails when one of
+       these was never reached. With no beat offered, ``gate_fc_ready`` may
+       take either value while ``sof`` is high and a count is at two. The
+       gate's bound checker is left out. Its snapshot assertions compare
+       the slot of the clock before a start with the frame that was first in
+       line in that clock, so they hold only with at least two clocks
+       between a frame's entry and its start and with no starts of one unit
+       in consecutive clocks. This testbench drives both, which the gate's
+       rule allows
    * - ``noise-model``
      - engine and blender models
      - output noise power on background relative to the input's, static
@@ -502,6 +525,13 @@ were made before the mask chain was connected at the top.
        stage still holds beats and padding when the next model frame
        arrives, which must wait for it, and again with the last one to four
        beats of the bypass frame held: bit exact
+   * - ``top_bypass_after_cut``
+     - 640x32 model frames cut in mid-line and at a line boundary while the
+       shadow classifier, the 5x5 morphology and the blender hold several
+       lines, each followed at once by a bypass frame that must wait until
+       the blender has removed the cut frame's candidates, with the input at
+       a quarter of the pixel rate so that the FIFO holds the waiting frame:
+       bit exact
    * - ``top_out_reset_chain_full``
      - reset while the chain holds several lines of a back-pressured 640x32
        frame, then a start of frame and a register read in the first cycle
@@ -834,15 +864,15 @@ port's valid, end-of-frame and idle joins can be drawn there.
      - the blender queue and the credit join of ``egb_stats_fork``, control
        lines, seed ``stats_fork1``
    * - M68, M69
-     - ``mutant-test-top-gate`` (M68), ``mutant-test-top-chain`` (M69)
+     - ``mutant-test-top-gate`` (M68), ``test-stats-gate`` (M69)
      - the second count of ``egb_stats_gate``, one row on its hold term
        (seed ``stats_gate1``) and one on its register (seed ``stats_gate2``)
    * - M70, M71
      - ``mutant-test-top-chain``
      - the output port's valid and idle joins in ``egb_top``, seed ``top1``
 
-The rows of the forks, the snapshot gate, the output stage (M30) and the
-output port run ``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
+The rows of the forks, the output stage (M30) and the output port run
+``mutant-test-top-chain``, which runs ``top_main_mono_64x32``,
 ``top_bypass`` and ``top_mask_cuts`` in place of every top-level case. Each
 of these rows that is caught fails all three cases. M60 to M67 were seen to
 fail ``top_main_mono_64x32`` and ``top_bypass`` on the assertions of the
@@ -855,10 +885,41 @@ the three rows on their own. M31 is proved equivalent on the output stage that
 serves bypass frames alone (``mutant-equiv-m31``).
 
 A row that ``dv/mutants/resolved.tsv`` gives as proved equivalent (M19, M27,
-M31, M42) or as waived (M22, M29) is not simulated. Its status comes from its
+M29, M31, M42) or as waived (M22) is not simulated. Its status comes from its
 proof, which is a prerequisite of ``make mutants`` and fails the run when it
 does not pass, or from its written waiver. The proof of M27 treats the
 blender as a box, like the other units that never see the fetch's snapshot.
+
+M29 sets the line map's guard at reset. The guard decides only the map's
+answer, which reaches the engine as ``init`` of a beat, so
+``mutant-equiv-m29`` proves two facts on the frame controller by
+k-induction. The first is that no beat reaches the engine before the first
+invalidation after reset. It closes at depth 2 with the following asserted
+and proved as well: until then the model has not been seen, a start of
+frame in its start state either is a bypass frame or invalidates, a running
+frame is a bypass frame, and every beat in the zone lookup stages and in a
+filled place of the output queue is a bypass beat. The second is that from
+the first invalidation on the faulty map answers like the design's for any
+inputs of the map. The control of the first fact resets the controller's
+model-seen flag high, which fails the proof and, without the strengthening,
+lets a beat reach the engine 10 clocks after reset. The control of the
+second, a guard that an invalidation leaves clear, must give a different
+answer within 6 clocks.
+
+M22 inverts the tail flag of a frame's last burst when that burst ends on a
+half beat. The flag is read only by a later response of the same frame, and
+``mutant-equiv-m22`` shows equivalence under the engine's framing rules to a
+bounded depth of 11 clocks, outside the mutant run. No unbounded proof was
+made. The flag stays unread because the frame tag changes between the bursts
+of consecutive frames, and the burst queue takes its pushes without
+back-pressure, so a push into a full queue would drop bursts and with them
+that change. The queue task of the same target reaches such an overflow 18
+clocks after reset under the writeback's own interface rules (the framing,
+one credit per record or cut marker, and a record before every cut marker).
+In the block, only the frame controller's limit of four frames waiting for
+FRAME_DONE and the credits stand against such an overflow. The writeback
+checker asserts in every simulation that the queue never overflows, but no
+proof of that bound was made, so M22 stays waived.
 
 M68 runs ``mutant-test-top-gate``, which runs ``top_gate_blender_late``
 alone: a 1920x32 frame followed by frames cut after 2 to 10 pixels, so the
@@ -869,10 +930,39 @@ progress watchdog (no output beat for 200,000 clocks with ready high while
 the model expects one) in all three cases of ``mutant-test-top-chain``. Both
 were seen caught in a run of the two rows on their own.
 
-M69 and M71 pass every top-level case that they were run on,
-``top_gate_blender_late``, ``top_bypass_cut_stall`` and the runs of short cut
-frames of ``top_cut_tlast`` and ``top_mask_cut_runs`` among them. The two
-rows are open and listed in the README's known issues.
+M69 holds the gate's count of the blender at zero. It passes every top-level
+case that it was run on, ``top_gate_blender_late`` among them, because no
+top-level case puts the blender two frames behind the statistics unit. It runs
+``test-stats-gate``, which fails on it in all four seeds, the directed case
+with the blender two behind among them. M68 fails the same test in all four
+seeds as well. Both were seen in a run of the two rows on their own, and M68
+keeps its top-level case.
+
+The top-level checker asserts the wait of the specification's Full bypass
+(Video streams and frames). At the first pixel of a bypass frame, and at that
+of the first model frame after a bypass run, the engine, the blender and the
+output stage must be empty and FRAME_DONE must have been raised for every
+earlier frame, and the output stage and the blender must never both hold
+beats. Copies of the frame controller without parts of that wait were seen
+to stop on these assertions in ``top_bypass_cut_stall``,
+``top_bypass_after_cut`` and a copy of ``top_bypass`` with write responses
+3,000 to 4,000 clocks late.
+
+M71 passes every top-level case that it was run on, ``top_bypass_cut_stall``,
+``top_bypass_after_cut`` and the runs of short cut frames of
+``top_cut_tlast`` and ``top_mask_cut_runs`` among them, and none of these
+assertions fires. The frame controller waits for FRAME_DONE of every earlier
+frame as well as for the two units, and each unit ends a frame only once it
+is empty. The blender removes a cut frame's remaining candidates before it
+sends the completion beats and pulses ``denoise_fc_eof``, and the output
+stage pulses its end of frame when the last beat has left its skid buffer.
+With every earlier frame done, both units are idle, so the fault's OR gives
+the design's AND. A copy of the top-level checker that counted the clocks
+with every frame done and either unit busy found none in seven cut and
+bypass cases. The specification does not require that order, so the join
+stays in the design. Because the argument is not proved, the row is waived
+with this reason, which with M22 makes the two waivers that the mutant run
+allows. It is listed in the README's known issues.
 
 Run time
 ~~~~~~~~
@@ -901,6 +991,8 @@ in CI. They are upper figures for a quiet machine.
      - 3 to 5 minutes
    * - ``mutant-equiv-m31``
      - 1.4 minutes
+   * - ``mutant-equiv-m29``
+     - 1.7 minutes
 
 A whole ``make -j2 mutants`` was not timed. With 19 rows on the whole
 top-level set, the mutant run alone would pass the hour on such a machine.
@@ -908,7 +1000,7 @@ Moving the 13 rows of the output stage, the forks, the gate and the output
 port to ``mutant-test-top-chain`` leaves six rows on ``test-top``. The
 frame controller's rows could follow once a case subset has been checked to
 catch each of them, and the rows proved equivalent by a proof that the run
-also makes (M19, M27, M31, M42) could skip their simulation. Neither is done
+also makes (M19, M27, M29, M31, M42) could skip their simulation. Neither is done
 yet.
 
 Planned and not yet written
@@ -917,11 +1009,6 @@ Planned and not yet written
 The following cases belong to units or scenes that are not yet part of the
 release. They are kept here so that they are written with those units.
 
-* A thin bright strap over a converged background under 5x5 morphology must
-  stay visible in the denoised output, and the output noise on converged
-  background at alpha 1/32 must lie within 1.5 dB of the EMA floor. Both are
-  measured on the models (``strap-model``, ``noise-model``), and no
-  top-level case measures them on the block yet.
 * The zone bank swap in the cycle of an APB read. The harness reads the bank
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
