@@ -172,6 +172,9 @@ class Bench {
     }
     max_cycles_ = static_cast<uint64_t>(test.number("max_cycles", 3000000));
     progress_limit_ = static_cast<uint64_t>(test.number("progress_clocks", 200000));
+    if (test.get("kind") != "registers") {
+      poll_interval_ = static_cast<uint64_t>(test.number("counter_poll", 10000));
+    }
     compare_ = test.number("compare", 1) != 0;
     std::string video_path = test.get("video");
     for (int index = 1; index + 1 < argc; index++) {
@@ -309,11 +312,68 @@ class Bench {
     if (mask_check_) mask_check_->poll();
     compare_output();
     track_frame_done();
+    poll_counters();
     if (cycle_ >= max_cycles_ && !timed_out_) {
       timed_out_ = true;
       fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
+      report_counter_poll();
     }
     check_progress();
+  }
+
+  // The counters are read at every FRAME_DONE and every counter_poll clocks
+  // while the run goes on, because once a watchdog has stopped the run no
+  // register read is answered and the overflow of that run would go unseen.
+  void poll_counters() {
+    if (in_reset_ || timed_out_ || poll_open_ || apb_->busy()) return;
+    if (!poll_due_ && (poll_interval_ == 0 || cycle_ < poll_next_)) return;
+    poll_due_ = false;
+    poll_open_ = true;
+    poll_next_ = cycle_ + poll_interval_;
+    poll_started_ = cycle_;
+    for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+      apb_->post(false, reg_counter(event), 0, 0xF, kTagPoll);
+    }
+    apb_->post(false, kRegFrameCount, 0, 0xF, kTagPoll);
+  }
+
+  void poll_done(const ApbDriver::Transfer& transfer) {
+    if (transfer.addr == kRegFrameCount) {
+      poll_frames_ = transfer.rdata;
+      poll_open_ = false;
+      poll_cycle_ = poll_started_;
+      polled_ = true;
+      if (poll_counts_[kEvOverflow] == 0 && poll_reading_[kEvOverflow] != 0) {
+        std::printf("  OVERFLOW first read as %u by the poll at cycle %" PRIu64 "\n",
+                    poll_reading_[kEvOverflow], poll_started_);
+      }
+      std::copy(poll_reading_, poll_reading_ + kEvents, poll_counts_);
+      return;
+    }
+    for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+      if (transfer.addr == reg_counter(event)) poll_reading_[event] = transfer.rdata;
+    }
+  }
+
+  void report_counter_poll() {
+    if (!polled_) {
+      std::printf("  no counter read was answered before the watchdog\n");
+      return;
+    }
+    static const char* const names[kEvents] = {
+        "", "", "OVERFLOW", "SHORT_LINE", "LONG_LINE", "EXTRA_LINE",
+        "CUT_FRAME", "READ_ERROR", "WRITE_ERROR", "MASK_ERROR"};
+    std::string text;
+    for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+      text += std::string(" ") + names[event] + " " + std::to_string(poll_counts_[event]);
+    }
+    std::printf("  counters last read at cycle %" PRIu64 ", %" PRIu64
+                " cycles before the watchdog:%s, FRAME_COUNT %u\n",
+                poll_cycle_, cycle_ - poll_cycle_, text.c_str(), poll_frames_);
+    if (poll_counts_[kEvOverflow] != 0) {
+      std::printf("  the input FIFO overflowed before the watchdog: OVERFLOW %u\n",
+                  poll_counts_[kEvOverflow]);
+    }
   }
 
   // out_block: tready held low for a number of clocks from an input beat,
@@ -358,6 +418,7 @@ class Bench {
     fail("output watchdog: no beat taken in " + std::to_string(progress_clocks_) +
          " clocks with tready high while the model expects " + std::to_string(model_.out.size()) +
          " more");
+    report_counter_poll();
   }
 
   template <class Predicate>
@@ -587,7 +648,14 @@ class Bench {
 
   // register access
 
-  enum Tag : uint32_t { kTagTest = 0, kTagStatus = 1, kTagClear = 2, kTagGain = 3, kTagZone = 4 };
+  enum Tag : uint32_t {
+    kTagTest = 0,
+    kTagStatus = 1,
+    kTagClear = 2,
+    kTagGain = 3,
+    kTagZone = 4,
+    kTagPoll = 5
+  };
 
   void apb_done(const ApbDriver::Transfer& transfer) {
     if (transfer.write && transfer.tag == kTagTest) {
@@ -616,6 +684,9 @@ class Bench {
         break;
       case kTagZone:
         if (mask_check_) mask_check_->zone_word(transfer.rdata);
+        break;
+      case kTagPoll:
+        poll_done(transfer);
         break;
       default:
         results_[transfer.id] = transfer;
@@ -719,6 +790,7 @@ class Bench {
       uint64_t frame = epoch_first_ + dones_seen_ - 1;
       if (done_next_ > frame + 1) frame = done_next_ - 1;
       gain_due_.push_back({cycle_ + 300, frame});
+      poll_due_ = true;
       if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
     }
     if (mine) {
@@ -1133,6 +1205,8 @@ class Bench {
     out_line_open_ = false;
     irq_busy_ = false;
     gain_due_.clear();
+    poll_open_ = false;
+    poll_due_ = false;
     for (uint32_t index = 0; index < cycles; index++) tick();
     model_.reset();
     if (mask_check_) mask_check_->reset();
@@ -1224,6 +1298,16 @@ class Bench {
   std::deque<uint64_t> gain_frame_;
   std::map<uint64_t, ApbDriver::Transfer> results_;
   bool enable_irq_ = false;
+  uint64_t poll_interval_ = 0;
+  uint64_t poll_next_ = 0;
+  uint64_t poll_started_ = 0;
+  uint64_t poll_cycle_ = 0;
+  bool poll_due_ = false;
+  bool poll_open_ = false;
+  bool polled_ = false;
+  uint32_t poll_reading_[kEvents] = {};
+  uint32_t poll_counts_[kEvents] = {};
+  uint32_t poll_frames_ = 0;
   bool compare_ = true;
 
  public:
@@ -1567,28 +1651,38 @@ void Bench::final_checks() {
   }
 
   // counters and status
-  if (timed_out_) std::printf("  after the watchdog no register read is answered, they read as 0\n");
-  uint32_t status = read(kRegIrqStatus);
-  for (int event = kEvOverflow; event <= kEvMaskError; event++) {
-    uint32_t count = read(reg_counter(event));
-    uint64_t expected = std::min<uint64_t>(model_.events[event], 0xFFFF);
-    bool allowed = event == kEvOverflow && test_.number("allow_overflow", 0);
-    if (compare && count != expected && !allowed) {
-      fail("counter " + std::to_string(event) + " reads " + std::to_string(count) +
-           ", model " + std::to_string(expected));
+  if (timed_out_) {
+    // no register read is answered after the watchdog, so the counters come
+    // from the last poll and are not compared
+    std::printf("  after the watchdog no register read is answered; counters from the last poll,"
+                " not compared\n");
+    for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+      std::printf("  event %d count %u%s\n", event, poll_counts_[event],
+                  polled_ ? "" : " (never read)");
     }
-    if (((status >> event) & 1) != (count != 0 ? 1u : 0u)) {
-      fail("IRQ_STATUS bit " + std::to_string(event) + " disagrees with its counter");
+  } else {
+    uint32_t status = read(kRegIrqStatus);
+    for (int event = kEvOverflow; event <= kEvMaskError; event++) {
+      uint32_t count = read(reg_counter(event));
+      uint64_t expected = std::min<uint64_t>(model_.events[event], 0xFFFF);
+      bool allowed = event == kEvOverflow && test_.number("allow_overflow", 0);
+      if (compare && count != expected && !allowed) {
+        fail("counter " + std::to_string(event) + " reads " + std::to_string(count) +
+             ", model " + std::to_string(expected));
+      }
+      if (((status >> event) & 1) != (count != 0 ? 1u : 0u)) {
+        fail("IRQ_STATUS bit " + std::to_string(event) + " disagrees with its counter");
+      }
+      std::printf("  event %d count %u\n", event, count);
     }
-    std::printf("  event %d count %u\n", event, count);
+    uint32_t frame_count = read(kRegFrameCount);
+    if (frame_count != commits_taken_) {
+      fail("FRAME_COUNT " + std::to_string(frame_count) + ", commits " +
+           std::to_string(commits_taken_));
+    }
   }
   if (test_.number("allow_overflow", 0) == 0 && video_->lost) {
     fail(std::to_string(video_->lost) + " input beats offered with tready low");
-  }
-  uint32_t frame_count = read(kRegFrameCount);
-  if (frame_count != commits_taken_) {
-    fail("FRAME_COUNT " + std::to_string(frame_count) + ", commits " +
-         std::to_string(commits_taken_));
   }
   if (compare) {
     uint64_t ended = model_.frames_ended() - ended_at_epoch_;
@@ -1891,7 +1985,34 @@ int Bench::run() {
         video_->push_idle(static_cast<uint32_t>(std::stoul(words[1])));
       }
     }
-    video_->push_frame(next_frame(frame), timing_, faults);
+    // frame_timing sets the line period or blanking of one frame
+    VideoTiming timing = timing_;
+    for (const std::string& text : test_.all("frame_timing")) {
+      auto words = CaseFile::words(text);
+      if (words.empty() || std::stoul(words[0]) != frame) continue;
+      auto settings = CaseFile::pairs(text.substr(text.find(words[0]) + words[0].size()));
+      for (const auto& item : settings) {
+        uint32_t value = static_cast<uint32_t>(std::stoul(item.second));
+        if (item.first == "line_clocks") {
+          timing.line_clocks = value;
+        } else if (item.first == "hblank") {
+          timing.hblank = value;
+        } else if (item.first == "vblank") {
+          timing.vblank_lines = value;
+        } else {
+          fail("frame_timing takes line_clocks, hblank and vblank: " + text);
+        }
+      }
+    }
+    video_->push_frame(next_frame(frame), timing, faults);
+    // gap_after replaces the rest of a cut line and the vertical blanking
+    for (const std::string& text : test_.all("gap_after")) {
+      auto words = CaseFile::words(text);
+      if (words.size() == 2 && std::stoul(words[0]) == frame) {
+        video_->clear_idle();
+        video_->push_idle(static_cast<uint32_t>(std::stoul(words[1])));
+      }
+    }
     commits_wanted++;
     if (!paced) continue;
 
