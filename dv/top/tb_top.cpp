@@ -158,6 +158,7 @@ class Bench {
       dump_video(true, beat.data, beat.user, beat.last);
       // kept without the model comparison too, for the blanking sweep
       if (beat.user) {
+        output_starts_.push_back(cycle_);
         backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
                            static_cast<int64_t>(sink_->beats - 1));
       }
@@ -382,6 +383,7 @@ class Bench {
     if (beat.user) {
       input_frame_++;
       input_beat_ = 0;
+      input_starts_.push_back(cycle_);
     } else {
       input_beat_++;
     }
@@ -1170,6 +1172,8 @@ class Bench {
 
   // input beats inside the block when each output frame starts
   std::vector<int64_t> backlog_;
+  std::vector<uint64_t> input_starts_;
+  std::vector<uint64_t> output_starts_;
 
   // output lines by the cycle of their first beat
   struct LineTag {
@@ -1767,6 +1771,20 @@ void Bench::final_checks() {
   if (mask_check_) mask_check_->final_checks();
   if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
   check_line_rate();
+
+  // start of frame at the input and at the output, by frame
+  if (test_.number("frame_times", 0)) {
+    for (size_t frame = 0; frame < input_starts_.size(); frame++) {
+      if (frame < output_starts_.size()) {
+        std::printf("  frame %zu: tuser taken at cycle %" PRIu64 ", sent at cycle %" PRIu64
+                    ", %" PRIu64 " clocks later\n", frame, input_starts_[frame],
+                    output_starts_[frame], output_starts_[frame] - input_starts_[frame]);
+      } else {
+        std::printf("  frame %zu: tuser taken at cycle %" PRIu64 ", not sent\n", frame,
+                    input_starts_[frame]);
+      }
+    }
+  }
 
   // stream rate per line, and the spacing of line ends within a frame
   double worst = 1.0, sum = 0.0;
