@@ -358,6 +358,19 @@ the window, and then compares the stream, records and counters as usual. The
 count is taken from the block, so it is checked only through the stream: a
 wrong count, or drops that are not the last beats sent, show as a mismatch.
 
+While a case runs, the harness reads the eight event counters and
+FRAME_COUNT after every FRAME_DONE and every 10,000 clocks (case key
+``counter_poll``, 0 leaves only the reads after FRAME_DONE). It prints the
+first poll that finds OVERFLOW above zero. Once a watchdog has stopped the
+run no register read is answered, so the harness then prints the values of
+the last poll with its cycle, instead of comparing counters that it cannot
+read.
+
+Two case keys shape the input around one frame. ``frame_timing`` sets the
+line period or the blanking of that frame alone, and ``gap_after`` replaces
+the idle clocks after it, the rest of a cut line and the vertical blanking,
+so a cut frame can be followed by the next start of frame in the next clock.
+
 ``make blank-sweep`` runs every ``*_blank_chain_*`` case again without the
 stream comparison, at the table's vertical blanking and at up to six lines
 less, and gives the least blanking at which the input stays level (no
@@ -502,6 +515,31 @@ were made before the mask chain was connected at the top.
        stage still holds beats and padding when the next model frame
        arrives, which must wait for it, and again with the last one to four
        beats of the bypass frame held: bit exact
+   * - ``top_bypass_after_cut_1920_5x5``, ``top_bypass_after_cut_640_5x5``,
+       ``top_bypass_after_cut_1920_3x3``
+     - model frames cut in mid-line in line 20 or 21 and at the end of line
+       18 or 19 while the shadow classifier, the morphology and the blender
+       hold several lines, each followed by a bypass frame in the next clock
+       or 3 to 4 clocks later, at 1920x32 and 640x32 with the 5x5 morphology
+       and at 1920x32 with the 3x3. The cut frame's FRAME_DONE can come while
+       the blender still holds its rows, and the bypass frame must still wait
+       for the chain to empty. The bypass frames are cut in mid-line, at a
+       line end or after 9 pixels, or complete, and a model frame follows:
+       bit exact. With lines back to back the bypass frame waited about 10W
+       clocks with the 5x5 morphology and 6W with the 3x3, and the input
+       FIFO overflowed in that wait, so the bypass frames, and the model
+       frame that follows the shortest one, have a line period of 3W to 8W
+   * - ``top_bypass_after_cut_stall``
+     - ``top_bypass_after_cut_640_5x5`` under 30% random
+       ``m_axis_video_tready`` deassertion: bit exact
+   * - ``top_model_after_bypass_early``, ``top_model_after_bypass_late``,
+       ``top_model_after_bypass_640``
+     - bypass frames at 64x32 and 640x32 cut in mid-line, each followed in
+       the next clock by a model frame, with ``m_axis_video_tready`` held low
+       for 300 to 3,000 clocks from up to 62 input beats before the cut, from
+       the cut's last beat, from the model frame's first or fourth beat, or
+       with one to 57 completion beats still to send, so the output stage is
+       still completing the cut line when the model frame arrives: bit exact
    * - ``top_out_reset_chain_full``
      - reset while the chain holds several lines of a back-pressured 640x32
        frame, then a start of frame and a register read in the first cycle
