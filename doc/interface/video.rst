@@ -91,7 +91,8 @@ conditions:
   bypass frame right after a cut model frame also waits until the denoise
   blender has removed the cut frame's remaining candidates, one per clock,
   which can take about as many clocks as the lines between the blender's
-  result and class sides hold (about 8W with the 5x5 morphology).
+  result and class sides hold (about 10W with the 5x5 morphology and 6W
+  with the 3x3).
 * ``R`` is at most 480 clocks, the largest latency at which the fetch keeps
   up with a line of 3840 pixels without blanking at ``FETCH_OUTSTANDING`` 8.
   ``m_axi_model_arready`` may be low only while the latency stays within
