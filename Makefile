@@ -8,6 +8,7 @@ include tools/tools.mk
 
 DESIGN_F := rtl/egb.f
 CHECK_F := rtl/egb_chk.f
+COVER_F := rtl/egb_cover.f
 COMMON_SRC := rtl/egb_pkg.sv rtl/egb_reset_sync.sv rtl/egb_fifo.sv rtl/egb_ram_1p.sv
 
 TEST_TARGETS :=
@@ -17,7 +18,7 @@ include syn/pnr/rules.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit clean
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 test: $(TEST_TARGETS)
 
@@ -26,11 +27,11 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(DESIGN_F)
-	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) -f $(DESIGN_F) -f $(CHECK_F)
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) -f $(DESIGN_F) -f $(CHECK_F) -f $(COVER_F)
 
 lint-slang:
 	$(SLANG) --top $(TOP) -f $(DESIGN_F)
-	$(SLANG) --top $(TOP) -f $(DESIGN_F) -f $(CHECK_F)
+	$(SLANG) --top $(TOP) -f $(DESIGN_F) -f $(CHECK_F) -f $(COVER_F)
 
 elab:
 	$(call ELAB_CHECK,$(TOP),$(DESIGN_F))

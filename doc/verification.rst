@@ -1055,5 +1055,5 @@ release. They are kept here so that they are written with those units.
   after FRAME_DONE and repeats the reads when ZONE_FRAME changed between
   them, but no case aims a read at the swap cycle.
 
-Coverage (``coverage``) is not a CI target yet. Formal proofs at small sizes
-are described in ``doc/formal.rst`` (``make formal``).
+Coverage (``coverage``) and the formal proofs at small sizes (``formal``,
+described in ``doc/formal.rst``) are part of ``make ci``.
