@@ -1036,14 +1036,12 @@ in CI. They are upper figures for a quiet machine.
    * - ``mutant-equiv-m29``
      - 1.7 minutes
 
-A whole ``make -j2 mutants`` was not timed. With 19 rows on the whole
-top-level set, the mutant run alone would pass the hour on such a machine.
-Moving the 13 rows of the output stage, the forks, the gate and the output
-port to ``mutant-test-top-chain`` leaves six rows on ``test-top``. The
-frame controller's rows could follow once a case subset has been checked to
-catch each of them, and the rows proved equivalent by a proof that the run
-also makes (M19, M27, M29, M31, M42) could skip their simulation. Neither is done
-yet.
+A whole ``make -j2 mutants`` was not timed on this machine alone (see the
+README for the CI run). Three rows still run the whole top-level set
+(``test-top``). The output stage, the forks and the output port run
+``mutant-test-top-chain``, the frame controller's rows that top-level cases
+catch run ``mutant-test-top-frame``, and one gate row runs
+``mutant-test-top-gate``. Rows proved equivalent or waived are not simulated.
 
 Planned and not yet written
 ---------------------------
