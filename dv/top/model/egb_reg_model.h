@@ -322,6 +322,11 @@ class RegModel {
     if (field(kRegShadow, 0, 0xFF) > field(kRegShadow, 8, 0xFF)) set_field(kRegMode, 1, 1, 0);
     uint32_t stride = (field(kRegFrameSize, 0, 0xFFF) + 63) >> 6;
     set_field(kRegMaskStride, 4, 0xFFF, std::max(field(kRegMaskStride, 4, 0xFFF), stride));
+    // zone columns cover whole pairs
+    for (int zone = 0; zone < kZones; zone++) {
+      set_field(reg_zone_x(zone), 0, 0xFFF, field(reg_zone_x(zone), 0, 0xFFF) & ~1u);
+      set_field(reg_zone_x(zone), 16, 0xFFF, field(reg_zone_x(zone), 16, 0xFFF) | 1u);
+    }
   }
 
   const std::map<uint32_t, Field>& fields() const { return fields_; }
