@@ -145,15 +145,15 @@ struct TrackSample {
 bool operator==(const TrackSample& a, const TrackSample& b);
 
 // egb_gain_t
+constexpr uint32_t kNoInitLine = 4095;
 struct Gain {
   uint32_t gain = kGainOne;
-  uint32_t carry_gain = kGainOne;
-  uint32_t carry_line = 4095;
+  uint32_t init_line = kNoInitLine;
 };
 bool operator==(const Gain& a, const Gain& b);
 
-// gain that applies to a pixel of the given line of the next frame
-uint32_t gain_for_line(const Gain& gain, uint32_t line);
+// the next frame initializes every pair on this line or below it
+bool init_for_line(const Gain& gain, uint32_t line);
 
 // egb_wb_rec_t
 struct WbRec {
@@ -186,6 +186,15 @@ PairOut process_pair(const Config& cfg, const PixelIn pix[2],
 PairOut process_half_pair(const Config& cfg, const PixelIn& even,
                           const Record& fetched, bool fetched_err,
                           uint32_t gain);
+
+// the same with the tracker's gains of the frame, whose init_line also
+// initializes the pair
+PairOut process_pair(const Config& cfg, const PixelIn pix[2],
+                     const Record& fetched, bool fetched_err,
+                     const Gain& gain);
+PairOut process_half_pair(const Config& cfg, const PixelIn& even,
+                          const Record& fetched, bool fetched_err,
+                          const Gain& gain);
 
 // the cut marker's own result, sample and writeback beat; the marker's
 // parity, line, sof, eol and eof are taken from the PixelIn

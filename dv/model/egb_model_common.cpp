@@ -138,8 +138,7 @@ bool operator==(const WbRec& a, const WbRec& b) {
 }
 
 bool operator==(const Gain& a, const Gain& b) {
-  return a.gain == b.gain && a.carry_gain == b.carry_gain &&
-         a.carry_line == b.carry_line;
+  return a.gain == b.gain && a.init_line == b.init_line;
 }
 
 }  // namespace egb

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdint>
@@ -10,7 +11,7 @@ namespace {
 
 constexpr int kBins = 40;
 constexpr int kBinCenter = 20;
-constexpr uint32_t kNoCarryLine = 4095;
+constexpr int kLogTable = 512;
 
 uint64_t round_half_even_div(uint64_t numerator, uint64_t denominator) {
   uint64_t quotient = numerator / denominator;
@@ -90,18 +91,18 @@ void TrackerModel::begin_frame(const Config& cfg) {
 }
 
 uint32_t TrackerModel::log2_fixed(uint32_t value) {
-  static const std::array<uint32_t, 128> table = [] {
-    std::array<uint32_t, 128> entries{};
-    for (uint32_t i = 0; i < 128; ++i) {
+  static const std::array<uint32_t, kLogTable> table = [] {
+    std::array<uint32_t, kLogTable> entries{};
+    for (int i = 0; i < kLogTable; ++i) {
       entries[i] = static_cast<uint32_t>(
-          std::lround(1024.0 * std::log2(1.0 + i / 128.0)));
+          std::lround(1024.0 * std::log2(1.0 + i / static_cast<double>(kLogTable))));
     }
     return entries;
   }();
   int lead = 9;
   while (lead > 0 && !((value >> lead) & 1U)) --lead;
   uint32_t normal = (value << (9 - lead)) & 0x3FF;
-  uint32_t index = (normal >> 2) & 0x7F;
+  uint32_t index = normal & (kLogTable - 1);
   return 1024U * static_cast<uint32_t>(lead) + table[index];
 }
 
@@ -125,20 +126,16 @@ void TrackerModel::feed(const TrackSample& sample) {
   }
   if (!(sample.eof || sample.cut)) return;
 
-  uint32_t frame_gain = s.frame_gain();
   Gain next;
-  next.gain = frame_gain;
+  next.gain = s.frame_gain();
   if (sample.cut) {
+    // the lines the cut frame left without its gain wait for initialization
     uint32_t cut_line = sample.line;
-    uint32_t in_force =
-        cut_line >= s.gain.carry_line ? s.gain.carry_gain : s.gain.gain;
-    uint64_t carry = round_half_even_div(
-        static_cast<uint64_t>(frame_gain) * in_force, kGainOne);
-    next.carry_gain = static_cast<uint32_t>(carry > 65535 ? 65535 : carry);
-    next.carry_line = cut_line;
-  } else {
-    next.carry_gain = frame_gain;
-    next.carry_line = kNoCarryLine;
+    if (s.gain.gain != kGainOne) {
+      next.init_line = cut_line;
+    } else {
+      next.init_line = std::max(cut_line, s.gain.init_line);
+    }
   }
   s.gain = next;
   s.open = false;
@@ -149,8 +146,8 @@ Gain TrackerModel::gain() const { return state_->gain; }
 
 bool TrackerModel::frame_open() const { return state_->open; }
 
-uint32_t gain_for_line(const Gain& gain, uint32_t line) {
-  return line < gain.carry_line ? gain.gain : gain.carry_gain;
+bool init_for_line(const Gain& gain, uint32_t line) {
+  return line >= gain.init_line;
 }
 
 }  // namespace egb

@@ -144,7 +144,8 @@ int Bench::run() {
   const Layout& gain_layout = egb::gain_layout();
   uint64_t samples = 0;
   int applied = 0;
-  int carried = 0;
+  int init_lines = 0;
+  int kept_lines = 0;
   for (int f = 0; f < frames_; ++f) {
     const bool parity = f & 1;
     egb::Config cfg = random_config();
@@ -203,12 +204,14 @@ int Bench::run() {
       ++samples;
       if (rng_.below(6) == 0) idle_cycles(1 + rng_.below(3));
     }
+    uint32_t cut_line = egb::kNoInitLine;
     if (cut) {
       egb::TrackSample marker;
       marker.cut = true;
       marker.parity = parity;
       const uint32_t line = last / width;
       marker.line = (last % width == width - 1) ? line + 1 : line;
+      cut_line = marker.line;
       model.feed(marker);
       send(marker);
     }
@@ -240,11 +243,15 @@ int Bench::run() {
     value.from64(dut_->trk_eng_gain);
     egb::Gain seen;
     seen.gain = value.get(gain_layout, "gain");
-    seen.carry_gain = value.get(gain_layout, "carry_gain");
-    seen.carry_line = value.get(gain_layout, "carry_line");
+    seen.init_line = value.get(gain_layout, "init_line");
     const egb::Gain expected = model.gain();
     if (expected.gain != egb::kGainOne) ++applied;
-    if (expected.carry_line != 4095) ++carried;
+    if (expected.init_line != egb::kNoInitLine) ++init_lines;
+    // a cut under a gain of one that kept the line of an earlier cut
+    if (cut && expected.init_line != egb::kNoInitLine &&
+        expected.init_line != cut_line) {
+      ++kept_lines;
+    }
     checks_ += 2;
     if (!(seen == expected) || dut_->trk_regs_gain != expected.gain) {
       ++failures_;
@@ -252,13 +259,12 @@ int Bench::run() {
         std::printf(
             "FAIL seed %" PRIu64 " frame %d (%ux%u, %s after %u samples, "
             "ratio %.3f, %u%% follow, track_en %d dead %04x clamp %04x..%04x "
-            "majority %u): expected gain %04x carry %04x@%u, seen %04x carry "
-            "%04x@%u regs %04x\n",
+            "majority %u): expected gain %04x init line %u, seen %04x init "
+            "line %u regs %04x\n",
             seed_, f, width, height, cut ? "cut" : "complete", last + 1, ratio,
             follow, cfg.track_en, cfg.track_dead, cfg.track_clamp_lo,
             cfg.track_clamp_hi, cfg.track_majority, expected.gain,
-            expected.carry_gain, expected.carry_line, seen.gain,
-            seen.carry_gain, seen.carry_line,
+            expected.init_line, seen.gain, seen.init_line,
             static_cast<unsigned>(dut_->trk_regs_gain));
       }
     }
@@ -266,11 +272,13 @@ int Bench::run() {
   }
   dut_->final();
   std::printf("tracker model seed %" PRIu64 ": %d frames, %" PRIu64
-              " samples, %d gains other than one, %d carries, %" PRIu64
-              " checks, %d failures\n",
-              seed_, frames_, samples, applied, carried, checks_, failures_);
-  if (applied == 0 || carried == 0) {
-    std::printf("FAIL: the stimulus reached no applied gain or no carry\n");
+              " samples, %d gains other than one, %d init lines, %d kept from an"
+              " earlier cut, %" PRIu64 " checks, %d failures\n",
+              seed_, frames_, samples, applied, init_lines, kept_lines, checks_,
+              failures_);
+  if (applied == 0 || init_lines == 0 || kept_lines == 0) {
+    std::printf("FAIL: the stimulus reached no applied gain, no init line or no"
+                " init line kept from an earlier cut\n");
     return 1;
   }
   return failures_ == 0 ? 0 : 1;

@@ -361,12 +361,14 @@ PairOut TopModel::engine_pair(Frame& frame, uint64_t pair) {
   auto resp = read_resp_.find(addr);
   bool err = resp != read_resp_.end() && resp->second != kRespOkay;
   const Pixel& even = frame.pixels[2 * pair];
-  uint32_t gain = gain_for_line(frame_gain_, even.y);
+  uint32_t gain = frame_gain_.gain;
   PairOut result;
   if (2 * pair + 1 < frame.pixels.size()) {
     PixelIn pixels[2] = {pixel_in(frame, even),
                          pixel_in(frame, frame.pixels[2 * pair + 1])};
-    result = process_pair(cfg, pixels, fetched, err, gain);
+    // the hooks see the pair initialized as the engine initializes it
+    if (init_for_line(frame_gain_, even.y)) pixels[0].init = true;
+    result = process_pair(cfg, pixels, fetched, err, frame_gain_);
     frame.results.push_back(result.res[0]);
     frame.results.push_back(result.res[1]);
     tracker_.feed(result.trk[0]);
@@ -374,7 +376,8 @@ PairOut TopModel::engine_pair(Frame& frame, uint64_t pair) {
     if (on_pair) on_pair(frame.number, cfg, pixels, 2, pair, result, gain);
   } else {
     PixelIn pixel = pixel_in(frame, even);
-    result = process_half_pair(cfg, pixel, fetched, err, gain);
+    if (init_for_line(frame_gain_, even.y)) pixel.init = true;
+    result = process_half_pair(cfg, pixel, fetched, err, frame_gain_);
     frame.results.push_back(result.res[0]);
     tracker_.feed(result.trk[0]);
     if (on_pair) on_pair(frame.number, cfg, &pixel, 1, pair, result, gain);
