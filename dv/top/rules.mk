@@ -53,6 +53,9 @@ $(eval $(call TOP_SCENE,walkers_128x32,walkers,--width 128 --height 32 --frames 
 $(eval $(call TOP_SCENE,shadows_64x32,shadows,--width 64 --height 32 --frames 16 --seed 4))
 $(eval $(call TOP_SCENE,light_up_64x32,lighting,--width 64 --height 32 --frames 10 --seed 5 --step 6:1.3))
 $(eval $(call TOP_SCENE,light_down_64x32,lighting,--width 64 --height 32 --frames 10 --seed 6 --step 6:0.7))
+$(eval $(call TOP_SCENE,light_steps_64x32,lighting,--width 64 --height 32 --frames 12 --seed 15 \
+  --step 3:1.15 --step 4:1.15 --step 5:0.8 --step 6:0.8 --step 7:1.2 --step 8:1.25 --step 9:0.75 \
+  --step 10:0.85))
 $(eval $(call TOP_SCENE,dark_walker_128x32,dark_walker,--width 128 --height 32 --frames 14 --seed 7))
 $(eval $(call TOP_SCENE,strip_3840x32,walkers,--width 3840 --height 32 --frames 2 --seed 8))
 $(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 300 --noise 6 --seed 9))

@@ -1723,6 +1723,11 @@ void Bench::final_checks() {
       fail("GAIN moved on a scene that must keep it at one");
     }
   }
+  for (const auto& item : model_.gain_after) {
+    if (item.second.init_line == kNoInitLine) continue;
+    std::printf("  model gains after frame %" PRIu64 ": 0x%04x, init line %u\n", item.first,
+                item.second.gain, item.second.init_line);
+  }
   for (const std::string& text : test_.all("expect_gain_range")) {
     auto words = CaseFile::words(text);
     uint64_t frame = std::stoull(words.at(0)) + epoch_first_;
