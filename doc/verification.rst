@@ -29,8 +29,12 @@ Models
      - bit-exact records, results, tracker samples and gains, written from
        `Pixel processing` and `Illumination tracker`. The engine model stops
        on a written record that breaks the order rule of `Pixel processing`,
-       section Sort. The tracker model is also built as a shared library, from
-       which the tracker's stimulus scripts take their expected gains
+       section Sort. After a cut frame the tracker model gives the init line
+       of `Illumination tracker`, section Cut frames, and the engine model
+       initializes every pair at or beyond it. The tracker model computes its
+       log table of 512 entries from the definition in section Log ratio. It
+       is also built as a shared library, from which the tracker's stimulus
+       scripts take their expected gains
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
        disagreement and noise figures. Its results also carry the matched
@@ -39,7 +43,9 @@ Models
    * - block transaction model (``dv/top/model``)
      - frame control, length recovery, cut frames, zones, the line
        initialization map, the model memory image and the output stream,
-       calling the engine and tracker models. The output of a model frame is
+       calling the engine and tracker models. Its register model commits
+       zone X0 with bit 0 clear and X1 with bit 0 set, and reads return the
+       corners as written. The output of a model frame is
        the denoise blender model's video on the engine model's results and
        the mask model's clean classes, and a bypass frame sends its input
        pixels. It reports a read of a record, and a second write to it,
@@ -133,7 +139,9 @@ Testbenches
      - static, +30%, -30% and dark-walker scenes, directed and random frames
        and frames after reset, with expected gains from the fixed-point
        tracker model (``test-tracker``, ``test-tracker-reset``), and random
-       frames against the same model in a C++ harness (``test-model``)
+       frames against the same model in a C++ harness (``test-model``), which
+       fails unless each seed reaches a gain other than one, an init line,
+       and a cut under a gain of one that keeps the line of an earlier cut
    * - ``test-shadow``
      - shadow classifier
      - random results with patches whose luma and mean sit exactly on the
@@ -475,6 +483,13 @@ were made before the mask chain was connected at the top.
      - late write responses of a cut frame against a model reset
    * - ``top_zone_reset_cut``
      - zone reset committed with a frame that is cut before the zone ends
+   * - ``top_zone_freeze_pairs``, ``top_zone_reset_pairs``,
+       ``top_zone_count_pairs``
+     - frozen zones, zone resets and zone counts with x corners at odd and
+       at even pixels, one column wide, inverted within one pair (which the
+       commit turns into that pair), inverted across pairs and past the right
+       edge, and a corner moved between commits: bit exact, counts equal to
+       the model's
    * - ``top_reset_mid``
      - reset in mid-traffic and an access on every port in the first cycle
        after it
@@ -593,6 +608,16 @@ were made before the mask chain was connected at the top.
      - gain exactly one on a static scene, +30% and -30% steps followed in
        one frame, no gain from a dark walker over a tenth of the frame, a
        frozen zone under a step
+   * - ``top_track_cut_repeat_up``, ``top_track_cut_repeat_down``,
+       ``top_track_cut_steps``, ``top_track_cut_color``
+     - repeated cut frames around +30% and -30% steps and the steps back, on
+       a scene with a step in every frame from 3 to 10 and on saturated color
+       patches: cuts at a line start and partway through a line, below and
+       above the cut before, twice in one line, in line 0 after 9 pixels and
+       in the last line, under gains of one and other than one. Records and
+       output are bit exact, GAIN after every frame equals the model's, the
+       step frames' gains lie within the range of the step, and the log
+       lists the model's init line after every cut
    * - ``top_mask_blobs_64x32``, ``top_mask_blobs_64x32_5x5``
      - random blobs and speckle at 5% to 60% foreground with empty frames,
        3x3 and 5x5, zones that overlap, touch the frame edges, hold one pixel,
@@ -741,7 +766,8 @@ Cover points
 
 The engine testbench counts its cover points and fails when one is never
 reached: initialization by the line map, by a read error, by count 0 and with
-padding in the pair; half pair; gain above and below one; carry gain; mono
+padding in the pair; half pair; gain above and below one; initialization by
+the tracker's init line alone; mono
 and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
 stable samples; a match at each rank; no match with and without replacement;
 a pixel within five deviations of slot 0 that matched nothing, and a matched
