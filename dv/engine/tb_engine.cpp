@@ -36,6 +36,9 @@ void write_port(VlWide<N>& port, const Packed& value) {
 inline void write_port(QData& port, const Packed& value) {
   port = value.low64();
 }
+inline void write_port(IData& port, const Packed& value) {
+  port = static_cast<IData>(value.low64());
+}
 template <std::size_t N>
 Packed read_port(const VlWide<N>& port, int width) {
   Packed value(width);
