@@ -4,8 +4,13 @@
 import argparse
 import concurrent.futures
 import os
+import signal
 import subprocess
 import sys
+import threading
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import jobslots  # noqa: E402
 
 
 def known_failing(path):
@@ -24,6 +29,42 @@ def known_failing(path):
     return known
 
 
+def case_costs(path):
+    """Seconds of simulation per case from an earlier run, used to start the longest first."""
+    costs = {}
+    if path and os.path.exists(path):
+        with open(path) as file:
+            for line in file:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    costs[fields[0]] = float(fields[1])
+    return costs
+
+
+def run_timed(command, log, timeout):
+    """Runs command with its output in log and returns its status and CPU seconds."""
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        with open(log, "a") as out:
+            out.write(f"\nwall-clock time-out after {timeout} s\n")
+        return -1, seconds
+    return process.returncode, seconds
+
+
 def output_checks(case):
     with open(case) as file:
         return any(line.split("#", 1)[0].partition(":")[0].strip() == "output_check"
@@ -40,7 +81,9 @@ def main():
     args.add_argument("--checker", default=os.path.join(os.path.dirname(__file__), "output_checks.py"),
                       help="runs a case's output_check lines on its video and mask dumps")
     args.add_argument("--jobs", type=int, default=int(os.environ.get("CASE_JOBS", "4")),
-                      help="cases run at once (CASE_JOBS, 4 by default)")
+                      help="cases run at once without a jobserver of make (CASE_JOBS, 4 by default)")
+    args.add_argument("--costs", default=os.path.join(os.path.dirname(__file__), "case_costs.txt"),
+                      help="seconds per case of an earlier run, longest started first")
     args.add_argument("--coverage", action="store_true",
                       help="write coverage data beside each log")
     args.add_argument("--mask-dump", action="store_true",
@@ -73,15 +116,7 @@ def main():
         for path in (video, mask):
             if os.path.exists(path):
                 os.remove(path)
-        try:
-            with open(log, "w") as out:
-                result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                        timeout=opts.timeout)
-            status = result.returncode
-        except subprocess.TimeoutExpired:
-            status = -1
-            with open(log, "a") as out:
-                out.write(f"\nwall-clock time-out after {opts.timeout} s\n")
+        status, seconds = run_timed(command, log, opts.timeout)
         if checked and status == 0:
             with open(log, "a") as out:
                 result = subprocess.run([sys.executable, opts.checker, "--case", case,
@@ -91,12 +126,21 @@ def main():
             status = result.returncode
         with open(log) as file:
             text = file.read()
-        return name, log, status, text
+        return name, log, status, text, seconds
 
-    # cases run side by side, and their results are printed in the order given
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        results = list(pool.map(run, opts.cases))
-    for name, log, status, text in results:
+    # cases share the job slots of make, longest first, and their results are
+    # printed in the order given
+    slots = jobslots.JobSlots(opts.jobs)
+    costs = case_costs(opts.costs)
+    order = sorted(opts.cases, key=lambda case: -costs.get(
+        os.path.splitext(os.path.basename(case))[0], float("inf")))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.width) as pool:
+        futures = {case: pool.submit(slots.run, run, case) for case in order}
+        results = [futures[case].result() for case in opts.cases]
+    with open(os.path.join(opts.logs, "seconds.txt"), "w") as file:
+        for name, _, _, _, seconds in results:
+            file.write(f"{name} {seconds:.1f}\n")
+    for name, log, status, text, _ in results:
         ok = status == 0 and text.rstrip().endswith("PASS")
         if ok:
             passed.append(name)
