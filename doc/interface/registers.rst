@@ -507,8 +507,22 @@ down to a multiple of Step.
      - ceil(FRAME_SIZE.WIDTH / 64)
      -
      - 1
+   * - ZONE_X
+     - X0
+     - commit
+     -
+     -
+     - 2
+   * - ZONE_X
+     - X1
+     - commit
+     -
+     -
+     - 2, up
 
-A comparison in a bound counts as 1 when it holds and 0 otherwise.
+A comparison in a bound counts as 1 when it holds and 0 otherwise. A Step
+marked "up" rounds up instead: X1 is raised to the next value with bit 0 set
+(one less than a multiple of 2).
 
 The limits have these effects:
 
@@ -531,6 +545,11 @@ The limits have these effects:
 * The STRIDE field counts 16-byte units, so the stride is raised to
   16 * ceil(WIDTH / 64) bytes, the length of a mask line of two bits per
   pixel in 16-byte beats. Mask lines then never overlap.
+* Model records hold the chroma and the sample count of a pixel pair, so a
+  record is initialized for both pixels or neither. The commit therefore
+  clears bit 0 of every zone's X0 and sets bit 0 of its X1, and a zone holds
+  whole pairs in every use (freeze, reset and the zone counts). Written
+  corners X0 = 5 and X1 = 8, for example, act as 4 and 9.
 
 Every other field is used as written:
 
@@ -538,9 +557,12 @@ Every other field is used as written:
   MASK_STRIDE, are not stored. A write ignores them and a read returns zero,
   so the address in use is the written one rounded down to a multiple of 64
   or 16 bytes. Software must align its regions itself.
-* Zone corners are stored and committed as written. A zone with X0 above X1
-  or Y0 above Y1 holds no pixel, and a zone holds only the part of its
-  rectangle that lies inside the frame. A zone that is inverted or lies
+* Zone Y corners are stored and committed as written, and X corners are
+  committed pair aligned as above. A zone whose committed X0 is above its
+  committed X1, or whose Y0 is above Y1, holds no pixel. Because of the
+  alignment, written X corners that are inverted within one pair (X0 = 2k + 1
+  and X1 = 2k) give the whole pair 2k, 2k + 1. A zone holds only the part of
+  its rectangle that lies inside the frame. A zone that is inverted or lies
   wholly beyond the frame has no effect, and its RESET command initializes no
   record.
 * DENOISE takes every value from 0 (off) to 15. FAST_COUNT takes every value
@@ -729,8 +751,11 @@ Zones
 
 Zone n (0 to 15) has three registers at 0x100 + 0x10 * n. Offset 0x10C + 0x10
 * n is unmapped. Corners are inclusive pixel and line numbers, and a pixel is
-in the zone when x0 <= x <= x1 and y0 <= y <= y1, so a zone with x0 above x1
-or y0 above y1 holds no pixel.
+in the zone when x0 <= x <= x1 and y0 <= y <= y1 with the committed corners,
+so a zone with x0 above x1 or y0 above y1 holds no pixel. The commit rounds
+x0 down to an even pixel and x1 up to an odd one (see field limits), so the
+zone's x range always covers whole pixel pairs. A read of ZONE_X returns the
+corners as written.
 
 .. list-table::
    :header-rows: 1
@@ -751,7 +776,7 @@ or y0 above y1 holds no pixel.
      - RW
      - 0x000
      - shadowed
-     - first pixel (``cfg.zone[n].x0``)
+     - first pixel, bit 0 cleared at the commit (``cfg.zone[n].x0``)
    * -
      -
      - X1
@@ -759,7 +784,8 @@ or y0 above y1 holds no pixel.
      - RW
      - 0xEFF
      - shadowed
-     - last pixel, 3839 after reset (``cfg.zone[n].x1``)
+     - last pixel, bit 0 set at the commit, 3839 after reset
+       (``cfg.zone[n].x1``)
    * - 0x104 + 0x10 * n
      - ZONE_Y
      - Y0

@@ -233,7 +233,10 @@ Zones
 
 Zone ``n`` holds pixel ``(x, y)`` of a frame when ``cfg.zone[n].enable`` is
 set and ``x0 <= x <= x1`` and ``y0 <= y <= y1`` with the frame's own zone
-registers. Padding pixels are looked up like every other pixel. A pixel is
+registers. The commit gives ``x0`` with bit 0 clear and ``x1`` with bit 0 set
+(`Registers`_, field limits), so a zone holds both pixels of a pair or
+neither, and freeze, reset and the zone counts all act on whole pairs.
+Padding pixels are looked up like every other pixel. A pixel is
 frozen when any zone that holds it has ``freeze`` set.
 
 A zone reset is pending for a model frame when ``cfg.zone_reset[n]`` is set
