@@ -139,6 +139,15 @@ Control and status
      - 0x4000
      - immediate
      - the tracker's current gain, unsigned Q2.14
+   * - 0x01C
+     - DONE_COUNT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - immediate
+     - frames done since reset, one per FRAME_DONE event, wraps from
+       0xFFFFFFFF to 0
 
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
 a registered output: it follows the two registers one cycle later.
@@ -197,6 +206,12 @@ The bit positions are those of ``egb_events_t`` (``EV_*`` in ``egb_pkg``).
 Each event pulse sets its status bit and adds one to its counter. How often a
 cause is reported (per beat, line, pair or response) is stated with the unit
 that raises it.
+
+FRAME_DONE is pulsed once for every frame, but frames that end a few clocks
+apart can set its status bit only once before software clears it. DONE_COUNT
+adds one for every FRAME_DONE pulse, so it counts every frame done, and
+software that must account for each frame compares DONE_COUNT with the
+number it has handled instead of counting interrupts.
 
 Frame and learning
 ~~~~~~~~~~~~~~~~~~
@@ -915,8 +930,9 @@ The rules for requests that meet in the same cycle are the following:
   HOLD in that cycle does not change whether that commit is held.
 * A W1C write whose second access cycle is the cycle in which an event sets
   the same status bit leaves the bit set.
-* A counter read whose first access cycle is the cycle in which the counter
-  increments returns the value before the increment.
+* A counter read (FRAME_COUNT, DONE_COUNT or an error counter) whose first
+  access cycle is the cycle in which the counter increments returns the value
+  before the increment.
 * A counter write whose second access cycle is the cycle in which the
   counter increments leaves the counter at 1, so the event is not lost.
 * A zone count read returns the bank that was readable in the cycle in which

@@ -332,6 +332,10 @@ Frame done
 ~~~~~~~~~~
 
 FRAME_DONE is raised once for every frame, complete or cut, in frame order.
+The controller raises it for at most one frame a cycle. When two frames are
+done in the same cycle, the later one is raised in the following cycle, so
+each frame gives its own pulse and DONE_COUNT (`Registers`_) counts each
+exactly once.
 It is raised when the last output beat of the frame has been transferred and,
 for a model frame, the writeback has closed the frame with every write
 response received and every mask and tile write of the frame has its
