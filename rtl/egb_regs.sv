@@ -37,6 +37,7 @@ module egb_regs
   localparam logic [WORD_W-1:0] ADDR_IRQ_STATUS = WORD_W'(12'h010 >> 2);
   localparam logic [WORD_W-1:0] ADDR_IRQ_ENABLE = WORD_W'(12'h014 >> 2);
   localparam logic [WORD_W-1:0] ADDR_GAIN = WORD_W'(12'h018 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DONE_COUNT = WORD_W'(12'h01C >> 2);
   localparam logic [WORD_W-1:0] ADDR_FRAME_SIZE = WORD_W'(12'h040 >> 2);
   localparam logic [WORD_W-1:0] ADDR_MODE = WORD_W'(12'h044 >> 2);
   localparam logic [WORD_W-1:0] ADDR_LEARN = WORD_W'(12'h048 >> 2);
@@ -144,6 +145,7 @@ module egb_regs
   logic ctrl_hold_q;
   logic commit_take;
   logic [FRAME_COUNT_W-1:0] frame_count_q;
+  logic [FRAME_COUNT_W-1:0] done_count_q;
   logic [EVENTS_W-1:0] irq_status_q;
   logic [EVENTS_W-1:0] irq_status_d;
   logic [EVENTS_W-1:0] irq_enable_q;
@@ -244,6 +246,7 @@ module egb_regs
       ADDR_IRQ_STATUS: read_word[EVENTS_W-1:0] = irq_status_q;
       ADDR_IRQ_ENABLE: read_word[EVENTS_W-1:0] = irq_enable_q;
       ADDR_GAIN: read_word[GAIN_W-1:0] = trk_regs_gain;
+      ADDR_DONE_COUNT: read_word = done_count_q;
       ADDR_FRAME_SIZE: begin
         read_word[11:0]  = cfg_shadow_q.width;
         read_word[27:16] = cfg_shadow_q.height;
@@ -526,6 +529,12 @@ module egb_regs
     if (cfg_shadow_q.mask_stride[15:4] < mask_line_beats) begin
       cfg_limited.mask_stride[15:4] = mask_line_beats;
     end
+
+    // zones cover whole pixel pairs
+    for (int zone = 0; zone < ZONES; zone++) begin
+      cfg_limited.zone[zone].x0 = {cfg_shadow_q.zone[zone].x0[COORD_W-1:1], 1'b0};
+      cfg_limited.zone[zone].x1 = {cfg_shadow_q.zone[zone].x1[COORD_W-1:1], 1'b1};
+    end
   end
 
   // active copy
@@ -554,6 +563,15 @@ module egb_regs
       frame_count_q <= '0;
     end else if (commit_take) begin
       frame_count_q <= frame_count_q + 1'b1;
+    end
+  end
+
+  // frames done, one per pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_count_q <= '0;
+    end else if (regs_events.frame_done) begin
+      done_count_q <= done_count_q + 1'b1;
     end
   end
 

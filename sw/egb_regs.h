@@ -42,6 +42,8 @@
 #define EGB_GAIN_MASK                   0x0000FFFFu
 #define EGB_GAIN_RESET                  0x00004000u
 
+#define EGB_DONE_COUNT                  0x01Cu
+
 /* frame and learning */
 #define EGB_FRAME_SIZE                  0x040u
 #define EGB_FRAME_SIZE_WIDTH_SHIFT      0u

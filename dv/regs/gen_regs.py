@@ -118,6 +118,7 @@ def collect(text):
                     {
                         "offset": offset,
                         "register": label,
+                        "base": register,
                         "field": name,
                         "msb": msb,
                         "lsb": lsb,
@@ -175,24 +176,51 @@ class Bound:
         sys.exit("unsupported bound %s" % ast.dump(node))
 
 
+def limit_targets(fields, register, name):
+    """The fields a limit row applies to, one per zone for a zone register."""
+    found = [i for i, f in enumerate(fields) if f["register"] == register and f["field"] == name]
+    if not found:
+        found = [i for i, f in enumerate(fields) if f["base"] == register and f["field"] == name]
+    if not found:
+        sys.exit("limit names unknown field %s.%s" % (register, name))
+    return found
+
+
+def step_cell(text):
+    """A step, rounding down, or up to one below a multiple when marked up."""
+    if not text:
+        return 1, False
+    parts = [part.strip() for part in text.split(",")]
+    if len(parts) == 2 and parts[1] == "up":
+        return number(parts[0]), True
+    if len(parts) != 1:
+        sys.exit("unknown step %r" % text)
+    return number(parts[0]), False
+
+
 def limit_rows(fields, limits):
     rows = []
     for cell in limits:
-        index = field_index(fields, cell["register"], cell["field"])
-        applied = cell["applied"]
-        if applied not in ("write", "commit"):
-            sys.exit("unknown limit time %r" % applied)
-        lowest = Bound(fields, cell["lowest"])
-        highest = Bound(fields, cell["highest"])
-        step = number(cell["step"]) if cell.get("step") else 1
-        if applied == "write" and (lowest.refs or highest.refs):
-            sys.exit("a write limit cannot name another field")
-        refs = lowest.refs + [r for r in highest.refs if r not in lowest.refs]
-        if len(refs) > 2:
-            sys.exit("a limit names more than two fields")
-        rows.append({"index": index, "commit": applied == "commit", "lowest": lowest.sv,
-                     "highest": highest.sv, "step": step, "refs": refs + [-1] * (2 - len(refs))})
+        for index in limit_targets(fields, cell["register"], cell["field"]):
+            rows.append(limit_row(fields, cell, index))
     return rows
+
+
+def limit_row(fields, cell, index):
+    applied = cell["applied"]
+    if applied not in ("write", "commit"):
+        sys.exit("unknown limit time %r" % applied)
+    lowest = Bound(fields, cell["lowest"])
+    highest = Bound(fields, cell["highest"])
+    step, up = step_cell(cell.get("step", ""))
+    if applied == "write" and (lowest.refs or highest.refs):
+        sys.exit("a write limit cannot name another field")
+    refs = lowest.refs + [r for r in highest.refs if r not in lowest.refs]
+    if len(refs) > 2:
+        sys.exit("a limit names more than two fields")
+    return {"index": index, "commit": applied == "commit", "lowest": lowest.sv,
+            "highest": highest.sv, "step": step, "up": up,
+            "refs": refs + [-1] * (2 - len(refs))}
 
 
 def write_limit_sv(fields, rows, out):
@@ -214,7 +242,10 @@ def write_limit_sv(fields, rows, out):
         if row["highest"]:
             text += "%sif (%s > %s) %s = %s;\n" % (indent, target, row["highest"], target,
                                                  row["highest"])
-        if row["step"] > 1:
+        if row["step"] > 1 and row["up"]:
+            text += "%s%s = %s - %s %% 32'd%d + 32'd%d;\n" % (
+                indent, target, target, target, row["step"], row["step"] - 1)
+        elif row["step"] > 1:
             text += "%s%s = %s - %s %% 32'd%d;\n" % (indent, target, target, target, row["step"])
         return text
 

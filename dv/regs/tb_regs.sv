@@ -103,11 +103,13 @@ module tb_regs;
   logic [31:0] value[FIELD_COUNT];
   logic [31:0] active[FIELD_COUNT];
   logic [31:0] frame_count;
+  logic [31:0] done_count;
   logic irq_expected;
   int index_hold;
   int index_status;
   int index_enable;
   int index_frame_count;
+  int index_done_count;
   int index_gain;
   int counter_index[EVENTS_W];
 
@@ -152,11 +154,13 @@ module tb_regs;
       active[i] = fields[i].reset;
     end
     frame_count  = '0;
+    done_count   = '0;
     irq_expected = 1'b0;
   endfunction
 
   function automatic logic [31:0] field_now(int i);
     if (i == index_frame_count) return frame_count;
+    if (i == index_done_count) return done_count;
     if (i == index_gain) return 32'(trk_regs_gain);
     return value[i];
   endfunction
@@ -235,6 +239,7 @@ module tb_regs;
     end
 
     value[index_status] = value[index_status] | 32'(pulses);
+    if (pulses[EV_FRAME_DONE]) done_count = done_count + 1;
     for (int e = 0; e < EVENTS_W; e++) begin
       int c = counter_index[e];
       if (c < 0 || !pulses[e]) continue;
@@ -759,13 +764,17 @@ module tb_regs;
       for (int round = 0; round < 4; round++) begin
         logic [31:0] values[$];
         int others[2] = '{limit.ref0, limit.ref1};
-        // the fields that a bound names, at their ends, equal or random
+        // the fields that a bound names, first at opposite ends, then at
+        // their ends, equal or random
         foreach (others[k]) begin
           int other = others[k];
           logic [31:0] top;
+          int choice;
           if (other < 0) continue;
           top = ones(fields[other].msb - fields[other].lsb + 1);
-          case ($urandom_range(0, 3))
+          if (round < 2) choice = ((round == 0) == (k == 0)) ? 1 : 0;
+          else choice = $urandom_range(0, 3);
+          case (choice)
             0: write_field(other, 32'h0);
             1: write_field(other, top);
             2: write_field(other, value[i]);
@@ -843,12 +852,170 @@ module tb_regs;
     check(regs_cfg.mask_base0[31:0] == 32'hFFFF_FFF0, "mask base not rounded down to 16 bytes");
     check(regs_cfg.tile_base0[31:0] == 32'h8000_0000, "tile base not rounded down to 16 bytes");
     check(regs_cfg.mask_stride == 16'h0FF0, "mask stride not rounded down to 16 bytes");
-    check(regs_cfg.zone[3].x0 == 12'h064 && regs_cfg.zone[3].x1 == 12'h032,
-          "inverted zone not kept as written");
+    check(regs_cfg.zone[3].x0 == 12'h064 && regs_cfg.zone[3].x1 == 12'h033,
+          "inverted zone not kept inverted");
     check(regs_cfg.zone[7].x1 == 12'hFFF && regs_cfg.zone[3].y1 == 12'hFFF,
           "zone beyond the frame not kept as written");
     read_all();
     apply_reset();
+  endtask
+
+  // zone x corners at pair granularity, reads as written
+  task automatic test_zone_pairs();
+    logic [11:0] corners[6][2] = '{
+        '{12'd5, 12'd8},
+        '{12'd4, 12'd9},
+        '{12'd5, 12'd4},
+        '{12'd7, 12'd5},
+        '{12'd0, 12'd0},
+        '{12'hFFF, 12'hFFE}
+    };
+    logic [11:0] aligned[6][2] = '{
+        '{12'd4, 12'd9},
+        '{12'd4, 12'd9},
+        '{12'd4, 12'd5},
+        '{12'd6, 12'd5},
+        '{12'd0, 12'd1},
+        '{12'hFFE, 12'hFFF}
+    };
+    test_name = "zone pairs";
+    apply_reset();
+    foreach (corners[k]) begin
+      int zone = k + 4;
+      logic [11:0] address = 12'(12'h100 + 12'h10 * zone);
+      apb_write(address, {4'h0, corners[k][1], 4'h0, corners[k][0]});
+      pulse_commit();
+      idle(1);
+      check(regs_cfg.zone[zone].x0 == aligned[k][0] && regs_cfg.zone[zone].x1 == aligned[k][1],
+            $sformatf(
+            "zone %0d x %0d..%0d committed as %0d..%0d, expected %0d..%0d",
+            zone,
+            corners[k][0],
+            corners[k][1],
+            regs_cfg.zone[zone].x0,
+            regs_cfg.zone[zone].x1,
+            aligned[k][0],
+            aligned[k][1]
+            ));
+      apb_read(address);
+      check(last_rdata == {4'h0, corners[k][1], 4'h0, corners[k][0]},
+            "zone x corners not read back as written");
+    end
+
+    // a held commit keeps the aligned corners of the last taken commit
+    apb_write(12'h008, 32'h0000_0001);
+    apb_write(12'h100 + 12'h10 * 4, 32'h0003_0003);
+    pulse_commit();
+    idle(1);
+    check(regs_cfg.zone[4].x0 == 12'd4 && regs_cfg.zone[4].x1 == 12'd9,
+          "held commit changed a zone");
+    apb_write(12'h008, 32'h0000_0000);
+    pulse_commit();
+    idle(1);
+    check(regs_cfg.zone[4].x0 == 12'd2 && regs_cfg.zone[4].x1 == 12'd3,
+          "zone written under hold not aligned at the next commit");
+    apply_reset();
+  endtask
+
+  // frames done back to back, counted one each
+  task automatic test_done_count();
+    logic [31:0] expected;
+    test_name = "frames done";
+    apply_reset();
+    apb_write(12'h014, 32'h0000_0002);
+    expected = 0;
+
+    // two, then three frames done in neighbouring cycles
+    for (int run = 2; run <= 3; run++) begin
+      @(negedge clk);
+      events_bits[EV_FRAME_DONE] = 1'b1;
+      idle(run);
+      events_bits[EV_FRAME_DONE] = 1'b0;
+      expected += run;
+      idle(2);
+      apb_read(12'h01C);
+      check(last_rdata == expected, $sformatf(
+            "DONE_COUNT %0d after %0d frames done", last_rdata, expected));
+      apb_read(12'h010);
+      check(last_rdata[EV_FRAME_DONE], "FRAME_DONE not set");
+      apb_write(12'h010, 32'h0000_0002);
+    end
+
+    // one cycle apart, and along with every other event
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk);
+      events_bits = EVENTS_W'($urandom) | EVENTS_W'(1 << EV_FRAME_DONE);
+      @(negedge clk);
+      events_bits = '0;
+      expected++;
+    end
+    apb_read(12'h01C);
+    check(last_rdata == expected, $sformatf(
+          "DONE_COUNT %0d after %0d frames done", last_rdata, expected));
+
+    // read sampled in the cycle of an increment, then in the cycles around it
+    for (int offset = -1; offset <= 2; offset++) begin
+      @(negedge clk);
+      apb_psel = 1'b1;
+      apb_penable = 1'b0;
+      apb_pwrite = 1'b0;
+      apb_paddr = 12'h01C;
+      events_bits[EV_FRAME_DONE] = (offset == -1);
+      @(negedge clk);
+      apb_penable = 1'b1;
+      events_bits[EV_FRAME_DONE] = (offset == 0);
+      @(negedge clk);
+      events_bits[EV_FRAME_DONE] = (offset == 1);
+      @(negedge clk);
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      events_bits[EV_FRAME_DONE] = (offset == 2);
+      @(negedge clk);
+      events_bits = '0;
+      check(last_rdata == expected + 32'(offset < 0), $sformatf(
+            "DONE_COUNT read %0d with an increment at %0d, expected %0d",
+            last_rdata,
+            offset,
+            expected + 32'(offset < 0)
+            ));
+      expected++;
+    end
+
+    // a write is ignored, even against an increment
+    apb_write(12'h01C, 32'hFFFF_FFFF);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = 12'h01C;
+    apb_pwdata = 32'h0;
+    apb_pstrb = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    events_bits[EV_FRAME_DONE] = 1'b1;
+    @(negedge clk);
+    events_bits = '0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    expected++;
+    apb_read(12'h01C);
+    check(last_rdata == expected, $sformatf(
+          "DONE_COUNT %0d after a write, expected %0d", last_rdata, expected));
+
+    // a long unbroken run
+    @(negedge clk);
+    events_bits[EV_FRAME_DONE] = 1'b1;
+    idle(1000);
+    events_bits = '0;
+    expected += 1000;
+    apb_read(12'h01C);
+    check(last_rdata == expected, $sformatf(
+          "DONE_COUNT %0d after a run, expected %0d", last_rdata, expected));
+    apb_write(12'h010, 32'hFFFF_FFFF);
+    apply_reset();
+    apb_read(12'h01C);
+    check(last_rdata == 0, "DONE_COUNT not cleared by reset");
   endtask
 
   task automatic test_unmapped();
@@ -877,6 +1044,7 @@ module tb_regs;
     index_status = find_field("IRQ_STATUS", "STATUS");
     index_enable = find_field("IRQ_ENABLE", "ENABLE");
     index_frame_count = find_field("FRAME_COUNT", "COUNT");
+    index_done_count = find_field("DONE_COUNT", "COUNT");
     index_gain = find_field("GAIN", "GAIN");
     foreach (counter_index[e]) counter_index[e] = -1;
     foreach (events[e]) begin
@@ -897,6 +1065,8 @@ module tb_regs;
     test_gain();
     test_reset_in_traffic();
     test_limits();
+    test_zone_pairs();
+    test_done_count();
     test_unmapped();
 
     idle(4);

@@ -29,10 +29,16 @@ module egb_frame_ctrl_chk
     input logic                          start_fire,
     input logic                          frames_push_ready,
     input logic                          frame_done,
-    input logic                          fc_regs_frame_done
+    input logic                          fc_regs_frame_done,
+    input logic                          out_fc_eof,
+    input logic                          wb_fc_closed,
+    input logic                          frames_head_bypass,
+    input logic     [               2:0] out_eof_count_q,
+    input logic     [               2:0] wb_closed_count_q
 );
 
   localparam int unsigned FIFO_DEPTH = 4096;
+  localparam int unsigned FRAMES = 4;
 
   logic commit_open_q;
   logic sof_emit;
@@ -40,6 +46,7 @@ module egb_frame_ctrl_chk
   egb_pix_t emit_pix;
   /* verilator lint_on UNUSEDSIGNAL */
   egb_pix_t eng_pix_stable;
+  logic [2:0] frames_queued_q;
 
   // the line map is read as the beat leaves, so init alone may change while
   // a beat waits for the engine
@@ -98,6 +105,32 @@ module egb_frame_ctrl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> fc_regs_frame_done)
   else $error("frame done not reported");
+
+  // frames done leave one a cycle, so ends of frame and closes wait in the
+  // two counts, and a count that never passes the frames queued cannot wrap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_queued_q <= '0;
+    end else if (start_fire != frame_done) begin
+      frames_queued_q <= start_fire ? frames_queued_q + 1'b1 : frames_queued_q - 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) frames_queued_q <= 3'(FRAMES))
+  else $error("more frames waiting for frame done than the queue holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_eof_count_q <= frames_queued_q) && (wb_closed_count_q <= frames_queued_q))
+  else $error("end of frame or close counted for a frame that is not waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_fc_eof && !frame_done) |=> (out_eof_count_q == $past(out_eof_count_q) + 3'd1))
+  else $error("end of frame lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_fc_closed && !(frame_done && !frames_head_bypass)) |=>
+      (wb_closed_count_q == $past(wb_closed_count_q) + 3'd1))
+  else $error("writeback close lost");
 
   // pipeline and handshakes
   assert property (@(posedge clk) disable iff (!rst_n) stage_c_valid_q |-> out_push_ready)

@@ -25,7 +25,8 @@ module egb_regs_chk
     input logic        [    EVENTS_W-1:0]       irq_enable_q,
     input logic        [             7:0]       error_clear,
     input logic        [             7:0]       error_increment,
-    input logic        [             7:0][15:0] error_count_q
+    input logic        [             7:0][15:0] error_count_q,
+    input logic        [            31:0]       done_count_q
 );
 
   localparam int unsigned COUNTERS = 8;
@@ -57,6 +58,10 @@ module egb_regs_chk
     result.shadow_en = cfg.shadow_en && (cfg.shadow_lo <= cfg.shadow_hi);
     if (cfg.mask_stride[15:4] < line_beats) begin
       result.mask_stride[15:4] = line_beats;
+    end
+    for (int zone = 0; zone < ZONES; zone++) begin
+      result.zone[zone].x0[0] = 1'b0;
+      result.zone[zone].x1[0] = 1'b1;
     end
     return result;
   endfunction
@@ -193,6 +198,12 @@ module egb_regs_chk
       && (!regs_cfg.shadow_en || (regs_cfg.shadow_lo <= regs_cfg.shadow_hi)))
   else $error("active configuration outside its limits");
 
+  for (genvar zone = 0; zone < ZONES; zone++) begin : g_zone_pairs
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !regs_cfg.zone[zone].x0[0] && regs_cfg.zone[zone].x1[0])
+    else $error("active zone x corners not pair aligned");
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       (fc_regs_commit && ctrl_hold_q) |=> !regs_cfg.model_reset && (regs_cfg.zone_reset == '0))
   else $error("held commit kept a command");
@@ -208,6 +219,16 @@ module egb_regs_chk
       && !cfg_shadow_q.width[0] && (cfg_shadow_q.height >= COORD_W'(MIN_HEIGHT))
       && (cfg_shadow_q.height <= COORD_W'(MAX_HEIGHT)))
   else $error("frame size out of range");
+
+  // frames done, each pulse counted once and wrapping
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (done_count_q == $past(
+      done_count_q
+  ) + 32'($past(
+      regs_events.frame_done
+  ))))
+  else $error("DONE_COUNT differs from the frame done pulses");
 
   // error counters never wrap
   for (genvar counter = 0; counter < 8; counter++) begin : g_counter
@@ -267,5 +288,6 @@ bind egb_regs egb_regs_chk u_egb_regs_chk (
     .irq_enable_q(irq_enable_q),
     .error_clear(error_clear),
     .error_increment(error_increment),
-    .error_count_q(error_count_q)
+    .error_count_q(error_count_q),
+    .done_count_q(done_count_q)
 );
