@@ -174,9 +174,11 @@ Engine to writeback
 ~~~~~~~~~~~~~~~~~~~
 
 ``eng_wb_valid`` and ``eng_wb_rec`` (``egb_wb_rec_t``), with no ready. One
-record per pair, or a cut marker. The writeback returns ``wb_eng_credit`` per
-buffer entry freed and starts with ``WB_CREDITS`` entries. The engine spends
-one credit when it issues the even pixel of a pair or a cut marker.
+record per pair, or a cut marker. The engine starts with ``WB_CREDITS``
+credits and spends one when it issues the even pixel of a pair or a cut
+marker. The writeback returns ``wb_eng_credit`` while a buffer beat and a
+burst queue entry are free beyond those reserved for the credits out (see
+Credits).
 
 Engine to chain entry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -285,9 +287,15 @@ Pipelines and latencies
 Credits
 -------
 
-The writeback buffer holds 64 beats (128 records). ``WB_CREDITS`` is 124.
-Four places are held back because a frame that ends on a half beat leaves one
-record place of its last beat unused. Each of the two FIFOs of the chain
+The writeback buffer holds 64 beats (128 records) and its burst queue 64
+bursts. ``WB_CREDITS`` is 64, because each credit out reserves a whole beat
+and a queue entry: a record that ends a frame on a half beat uses a beat of
+its own, and every record or cut marker can close a burst. Odd records and
+cut markers give their reservation back when they arrive, so a full buffer
+still holds 128 records. The writeback therefore needs no bound on the frames
+that share its buffer, and asserts that beats taken plus credits out never
+exceed 64 and that queued bursts plus credits out never exceed the queue
+depth. Each of the two FIFOs of the chain
 entry holds ``OUT_CREDITS`` (64) results. The top level passes both values to the engine
 and to the unit that owns the buffer. Both lie well above what the engine
 pipeline holds itself, which at full rate is one record every second clock

@@ -90,7 +90,7 @@ module egb_top
 );
 
   localparam int unsigned OUT_CREDITS = 64;
-  localparam int unsigned WB_CREDITS = 124;
+  localparam int unsigned WB_CREDITS = 64;
 
   logic rst_sync_n;
 

@@ -1,7 +1,7 @@
 module egb_writeback
   import egb_pkg::*;
 #(
-    parameter int unsigned WB_CREDITS = 124
+    parameter int unsigned WB_CREDITS = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,7 +45,7 @@ module egb_writeback
   localparam int unsigned PTR_W = $clog2(BUF_WORDS);
   localparam int unsigned WRITES_MAX = 16;
   localparam int unsigned WRITES_W = $clog2(WRITES_MAX + 1);
-  localparam int unsigned AWQ_DEPTH = 16;
+  localparam int unsigned AWQ_DEPTH = 64;
   localparam int unsigned BQ_DEPTH = WRITES_MAX + 4;
   localparam int unsigned WOUT_DEPTH = 3;
   localparam int unsigned LEN_W = $clog2(BURST_MAX_BEATS);
@@ -166,8 +166,14 @@ module egb_writeback
   logic                                   w_fire;
 
   // credits
-  logic        [                     2:0] credit_add;
-  logic        [            CREDIT_W-1:0] credit_owed_q;
+  localparam int unsigned RESERVE_W = $clog2(BUF_WORDS + AWQ_DEPTH + 1);
+
+  logic        [            CREDIT_W-1:0] credits_out_q;
+  logic        [                 PTR_W:0] words_taken_q;
+  logic        [           RESERVE_W-1:0] words_reserved;
+  logic        [           RESERVE_W-1:0] entries_reserved;
+  logic                                   beat_occupied;
+  logic                                   credit_issue;
 
   // response side and fence
   logic                                   b_fire;
@@ -469,16 +475,31 @@ module egb_writeback
   assign m_axi_model_wstrb = wout_head.half ? {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}} : '1;
   assign w_fire = m_axi_model_wvalid && m_axi_model_wready;
 
-  // credits, a record place frees when its word is read, a cut marker at once
-  assign credit_add = (ram_read ? (read_half ? 3'd1 : 3'd2) : 3'd0) + 3'(in_cut);
+  // credits
+  // Every credit held by the engine reserves a whole buffer word and a burst
+  // queue entry, because a record can end a frame on a half beat and every
+  // record or cut marker can push one burst. Neither can then overflow,
+  // however many frames the buffer holds.
+  assign beat_occupied = beat_valid_q || beat_end_only_q;
+  assign words_reserved = RESERVE_W'(words_taken_q) + RESERVE_W'(credits_out_q);
+  assign entries_reserved = RESERVE_W'(awq_count) + RESERVE_W'(beat_occupied) +
+      RESERVE_W'(credits_out_q);
+  assign credit_issue = (credits_out_q != CREDIT_W'(WB_CREDITS)) &&
+      (words_reserved < RESERVE_W'(BUF_WORDS)) && (entries_reserved < RESERVE_W'(AWQ_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_owed_q <= '0;
+      credits_out_q <= CREDIT_W'(WB_CREDITS);
+      words_taken_q <= '0;
       wb_eng_credit <= 1'b0;
     end else begin
-      credit_owed_q <= credit_owed_q + CREDIT_W'(credit_add) - CREDIT_W'(credit_owed_q != '0);
-      wb_eng_credit <= (credit_owed_q != '0);
+      if (credit_issue != eng_wb_valid) begin
+        credits_out_q <= credit_issue ? credits_out_q + 1'b1 : credits_out_q - 1'b1;
+      end
+      if ((in_rec && !rec_odd) != ram_read) begin
+        words_taken_q <= ram_read ? words_taken_q - 1'b1 : words_taken_q + 1'b1;
+      end
+      wb_eng_credit <= credit_issue;
     end
   end
 

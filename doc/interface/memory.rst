@@ -345,11 +345,23 @@ records of a 3840x3 frame in 5,760 clocks, twice the rate the engine needs.
      - no start held, no frame reading, no burst outstanding and no record
        buffered
 
-``egb_writeback`` has the parameter ``WB_CREDITS`` (124). Its buffer holds
-128 records in 64 beats, and four record places are kept back for the half
-beats that end frames. The engine must be built with the same
-``WB_CREDITS``. Credits are returned one per clock as the beats leave the
-buffer toward W, and a cut marker's credit is returned at once.
+``egb_writeback`` has the parameter ``WB_CREDITS`` (64). Its buffer holds
+128 records in 64 beats, and its burst queue holds 64 bursts. The engine must
+be built with the same ``WB_CREDITS``, which must not exceed either number.
+
+Every credit that the engine holds, or that it has spent on a record or cut
+marker not yet taken, reserves one whole beat of the buffer and one entry of
+the burst queue, because any record can end a frame on a half beat and any
+record or cut marker can close a burst. The writeback counts the beats taken
+by records (an even record takes its beat, an odd record shares it) and the
+bursts queued or forming, and returns a credit, at most one per clock, while
+the beats taken plus the credits out stay below 64 and the bursts plus the
+credits out stay below the queue depth. An odd record and a cut marker
+therefore free their reservation as soon as they are taken, and an even
+record's beat is freed when the beat is read toward W. Neither the buffer nor
+the burst queue can overflow for any record stream that keeps to the credits,
+whatever the number of frames, so the writeback relies on no limit of frames
+sharing its buffer.
 
 .. list-table::
    :header-rows: 1

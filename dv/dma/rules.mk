@@ -1,5 +1,5 @@
 DMA_BUILD := $(BUILD)/dma
-DMA_CREDITS ?= 124
+DMA_CREDITS ?= 64
 DMA_DEPENDS := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) dv/dma/files.f dv/dma/tb_dma_top.sv \
   dv/dma/dma_main.cpp dv/common/axi_mem.h
 DMA_FLAGS := --cc --exe --build -j 4 --top-module tb_dma_top -Wno-fatal -Wno-lint -Wno-style --assert \

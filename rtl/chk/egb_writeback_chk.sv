@@ -3,10 +3,12 @@
 module egb_writeback_chk
   import egb_pkg::*;
 #(
-    parameter int unsigned WB_CREDITS = 124,
+    parameter int unsigned WB_CREDITS = 64,
     parameter int unsigned BUF_WORDS  = 64,
+    parameter int unsigned AWQ_DEPTH  = 64,
     parameter int unsigned WRITES_MAX = 16,
-    parameter int unsigned WRITES_W   = 5
+    parameter int unsigned WRITES_W   = 5,
+    parameter int unsigned CREDIT_W   = 7
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -19,6 +21,11 @@ module egb_writeback_chk
     input logic                                  aw_fire,
     input logic                                  aw_tag,
     input logic           [                 6:0] words_q,
+    input logic           [                 6:0] words_taken_q,
+    input logic           [        CREDIT_W-1:0] credits_out_q,
+    input logic           [                 6:0] awq_count,
+    input logic                                  beat_valid_q,
+    input logic                                  beat_end_only_q,
     input logic           [        WRITES_W-1:0] writes_q,
     input logic                                  m_axi_model_awvalid,
     input logic                                  m_axi_model_awready,
@@ -88,6 +95,24 @@ module egb_writeback_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) awq_push |-> awq_push_ready)
   else $error("burst queue overflow");
+
+  // each credit out reserves a buffer word and a burst queue entry
+  assert property (@(posedge clk) (WB_CREDITS <= BUF_WORDS) && (WB_CREDITS <= AWQ_DEPTH))
+  else $error("more credits than buffer words or burst queue entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(credits_out_q) == int'(WB_CREDITS) - held_q + int'(wb_eng_credit))
+  else $error("credits out differ from the credits the engine holds and spends");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(words_q) <= int'(words_taken_q)) &&
+      (int'(words_taken_q) + int'(credits_out_q) <= int'(BUF_WORDS)))
+  else $error("buffer words taken and reserved exceed the buffer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(awq_count) + int'(beat_valid_q || beat_end_only_q) + int'(credits_out_q)
+      <= int'(AWQ_DEPTH))
+  else $error("burst queue entries taken and reserved exceed the queue");
 
   // address channel rules
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -385,6 +410,8 @@ endmodule
 bind egb_writeback egb_writeback_chk #(
     .WB_CREDITS(WB_CREDITS),
     .BUF_WORDS (BUF_WORDS),
+    .AWQ_DEPTH (AWQ_DEPTH),
     .WRITES_MAX(WRITES_MAX),
-    .WRITES_W  (WRITES_W)
+    .WRITES_W  (WRITES_W),
+    .CREDIT_W  (CREDIT_W)
 ) u_writeback_chk (.*);
