@@ -958,10 +958,13 @@ back-pressure, so a push into a full queue would drop bursts and with them
 that change. The queue task of the same target reaches such an overflow 18
 clocks after reset under the writeback's own interface rules (the framing,
 one credit per record or cut marker, and a record before every cut marker).
-In the block, only the frame controller's limit of four frames waiting for
-FRAME_DONE and the credits stand against such an overflow. The writeback
-checker asserts in every simulation that the queue never overflows, but no
-proof of that bound was made, so M22 stays waived.
+That run was made on the writeback before each credit reserved a buffer beat
+and a burst queue entry. The writeback now holds at most 64 credits out
+against a 64-entry queue, and its checker asserts in every simulation that
+queued bursts plus credits out never exceed the queue and that the queue never
+overflows. The queue task still expects the old overflow and was not run on
+the new writeback, and no unbounded proof of the bound or of M22's
+equivalence was made, so M22 stays waived.
 
 M68 runs ``mutant-test-top-gate``, which runs ``top_gate_blender_late``
 alone: a 1920x32 frame followed by frames cut after 2 to 10 pixels, so the
