@@ -1,7 +1,7 @@
 module writeback_fv
   import egb_pkg::*;
 #(
-    parameter int unsigned WB_CREDITS = 124,
+    parameter int unsigned WB_CREDITS = 64,
     parameter int unsigned MIN_PAIRS = 3,
     parameter int unsigned MAX_PAIRS = 3,
     parameter int unsigned MIN_LINES = 2,
