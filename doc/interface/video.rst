@@ -233,7 +233,10 @@ Zones
 
 Zone ``n`` holds pixel ``(x, y)`` of a frame when ``cfg.zone[n].enable`` is
 set and ``x0 <= x <= x1`` and ``y0 <= y <= y1`` with the frame's own zone
-registers. Padding pixels are looked up like every other pixel. A pixel is
+registers. The commit gives ``x0`` with bit 0 clear and ``x1`` with bit 0 set
+(`Registers`_, field limits), so a zone holds both pixels of a pair or
+neither, and freeze, reset and the zone counts all act on whole pairs.
+Padding pixels are looked up like every other pixel. A pixel is
 frozen when any zone that holds it has ``freeze`` set.
 
 A zone reset is pending for a model frame when ``cfg.zone_reset[n]`` is set
@@ -329,6 +332,10 @@ Frame done
 ~~~~~~~~~~
 
 FRAME_DONE is raised once for every frame, complete or cut, in frame order.
+The controller raises it for at most one frame a cycle. When two frames are
+done in the same cycle, the later one is raised in the following cycle, so
+each frame gives its own pulse and DONE_COUNT (`Registers`_) counts each
+exactly once.
 It is raised when the last output beat of the frame has been transferred and,
 for a model frame, the writeback has closed the frame with every write
 response received and every mask and tile write of the frame has its
