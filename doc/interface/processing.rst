@@ -129,10 +129,10 @@ The following are derived once per frame from the snapshot.
 Gain
 ~~~~
 
-The tracker's gains (``egb_gain_t``, unsigned Q2.14) are taken when the first
-pixel of a frame is processed and hold for the whole frame. A pixel on a line
-at or beyond ``carry_line`` uses g = ``carry_gain``, any other pixel
-g = ``gain``.
+The tracker's gains (``egb_gain_t``) are taken when the first pixel of a
+frame is processed and hold for the whole frame. Every pixel uses
+g = ``gain``, unsigned Q2.14. A pair on a line at or beyond ``init_line`` is
+initialized (see Initialization).
 
 Unpacking and rescale
 ~~~~~~~~~~~~~~~~~~~~~
@@ -334,7 +334,8 @@ Initialization
 ~~~~~~~~~~~~~~
 
 A pair is initialized instead of updated when either of its pixels has
-``init`` set, its record came with ``err`` set, or its record's count is 0.
+``init`` set, its line is at or beyond the ``init_line`` of the frame's
+gains, its record came with ``err`` set, or its record's count is 0.
 The stored record is then ignored. Each pixel that is not padding gets
 ``w0`` = 0xFFFF, ``w1`` = 0, ``mu0`` = x << 8 and ``var0`` = vinit, with
 ``mu1``, ``var1``, ``mu2`` and ``var2`` zero. The chroma means are ``cb`` =
@@ -366,8 +367,9 @@ produced for the missing pixel. The cut marker itself then produces one cut
 record for the writeback, one result with ``cut`` set and ``x`` equal to
 ``cfg.width``, and one tracker sample with ``cut`` set. In these ``line`` is
 the first line that the frame did not complete, which is the line of the last
-pixel issued, or the next line when that pixel had ``eol`` set. The engine
-forms it itself and ignores the marker's own ``line``. The ``parity``,
+pixel issued, or the next line when that pixel had ``eol`` set, or 0 when no
+pixel of the frame was issued. The engine forms it itself and ignores the
+marker's own ``line``. The ``parity``,
 ``sof``, ``eol`` and ``eof`` fields come from the marker, and every other
 field is zero.
 

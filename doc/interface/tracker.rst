@@ -61,20 +61,22 @@ Log ratio
 ~~~~~~~~~
 
 For a stable pixel both ``luma`` and ``mu0`` lie in 1 to 1022. The log of
-such a value x is formed from its leading one and a 128-entry table:
+such a value x is formed from its leading one and a 512-entry table:
 
 * e is the position of the leading one of x (0 to 9).
 * n is x shifted left by 9 - e, a 10-bit value with bit 9 set.
-* i is bits 8:2 of n. The two bits below are dropped.
+* i is bits 8:0 of n.
 * L(x) = 1024 e + T[i], an unsigned value of 14 bits.
 
-The table entry is T[i] = round(1024 log2(1 + i/128)) for i = 0 to 127,
+The table entry is T[i] = round(1024 log2(1 + i/512)) for i = 0 to 511,
 rounded to the nearest integer (no entry lies within 0.0005 of a half). T[0]
-is 0 and T[127] is 1018. The log is therefore given in units of 1/1024
-octave.
+is 0 and T[511] is 1023. The log is therefore given in units of 1/1024
+octave. Because n/512 equals x/2^e exactly, L(x) is round(1024 log2 x) and
+lies within half a unit of the exact log.
 
 The log ratio of a sample is d = L(luma) - L(mu0), a signed value in -10239
-to 10239.
+to 10239. It lies within one unit of 1024 log2(``luma``/``mu0``), so a bin
+edge of the histogram below moves by less than 1/32 of a bin.
 
 Histogram
 ~~~~~~~~~
@@ -158,42 +160,43 @@ so they hold for part of a frame as well as for a whole one, and a lighting
 step is still followed in one frame when the input is disturbed. A frame cut
 after a few lines decides on a sample of the top of the scene only.
 
-Carry gain
+Cut frames
 ~~~~~~~~~~
 
-The engine applies ``gain`` to lines below ``carry_line`` and ``carry_gain``
-to lines at or beyond it. Every gain is relative to the model as the measured
-frame rescaled it. The records a complete frame wrote carry the gain that was
-in force for their line, so after a complete frame the new gains are
+Every gain is relative to the model as the measured frame rescaled it. A
+complete frame rescales every record it writes, so after it the new gains are
 
 * ``gain`` = G,
-* ``carry_gain`` = G,
-* ``carry_line`` = 4095, beyond every line.
+* ``init_line`` = 4095, beyond every line.
 
-A cut frame leaves the records of the lines it did not reach without the gain
-that was in force there. A cut marker carries in ``line`` the first line that
-the frame did not complete: the line of the last pixel issued, or the next
-line when that pixel ended its line. With c this value, and P the gain in
-force at line c in the cut frame (``carry_gain`` of that frame when c is at or
-beyond its ``carry_line``, its ``gain`` otherwise), the new gains are
+A cut frame leaves the records of the lines it did not complete without its
+gain. Those records are not rescaled later. When the gain that the cut frame
+applied was not ``GAIN_ONE``, its unfinished lines are initialized instead in
+the next frame, and in every frame after it until a frame completes them.
+The engine initializes every pair on a line at or beyond ``init_line``
+(`Pixel processing`_, Initialization), whatever the line initialization map
+holds.
+
+A cut marker carries in ``line`` the first line that the frame did not
+complete: the line of the last pixel issued, or the next line when that
+pixel ended its line, or 0 when the frame was cut before its first pixel.
+With c this value, and with P and I the ``gain`` and ``init_line`` that the
+cut frame used, the new gains are
 
 * ``gain`` = G,
-* ``carry_gain`` = min(65535, round(G x P / 16384)), rounded half to even,
-* ``carry_line`` = c.
+* ``init_line`` = c when P is not ``GAIN_ONE``,
+* ``init_line`` = max(c, I) when P is ``GAIN_ONE``.
 
-The carry gain is limited only by the format and not by the clamp registers,
-because it combines two steps that were each clamped. When P is ``GAIN_ONE``
-the carry gain equals G exactly. The carry is applied with ``track_en``
-clear as well, so the model stays consistent when tracking is turned off.
-
-The carry is exact when a cut frame is followed by a complete one. It is
-approximate in two cases:
-
-* A cut line that the frame reached in part. The records before the cut
-  already carry P, and get it a second time in the next frame.
-* Repeated cuts. Only one carry line is kept, so when a cut falls above the
-  previous carry line, the lines beyond that previous carry line get G x P
-  and lose the older factor that they also missed.
+A line that the cut frame reached in part is at c, so it is initialized in
+full, including the pairs before the cut that already hold P. With P equal to
+``GAIN_ONE`` the lines from c up to I missed only a gain of one and keep
+their records, while the lines at or beyond I still wait for their
+initialization. Lines below c were completed by the cut frame, either
+rescaled by P or initialized. The rule is applied with ``track_en`` clear as
+well. After any sequence of complete and cut frames, a record that the
+engine reads on a line below ``init_line`` has been rescaled by every gain
+that the engine applied since the record was written, unless its line is
+initialized anyway.
 
 Handshake and timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -211,5 +214,5 @@ of one bin.
 Reset
 ~~~~~
 
-After reset ``trk_eng_ready`` is high, ``gain`` and ``carry_gain`` are
-``GAIN_ONE``, ``carry_line`` is 4095 and the histogram is empty.
+After reset ``trk_eng_ready`` is high, ``gain`` is ``GAIN_ONE``,
+``init_line`` is 4095 and the histogram is empty.

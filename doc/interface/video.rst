@@ -279,6 +279,11 @@ line ``y`` is initialized in frame ``f`` unless ``f`` does not invalidate and
 the last frame before ``f`` that reported line ``y``, at or after the last
 frame with ``invalidate``, reported it without error.
 
+The map does not follow the gains of the illumination tracker. The lines
+that a cut frame did not complete while it applied a gain other than
+``GAIN_ONE`` are initialized by the engine from the tracker's ``init_line``
+(`Illumination tracker`_, Cut frames).
+
 A line report always comes from one of the last four frames started. A frame
 starts only while fewer than four frames wait for FRAME_DONE, and a model
 frame is done only after its last line report. The map compares the
