@@ -21,7 +21,7 @@ module egb_tracker
     end
   endfunction
 
-  // the leading one and the two lowest bits of the normalized value are dropped
+  // the leading one of the normalized value is dropped
   function automatic logic [TRK_INDEX_W-1:0] table_index(input logic [PIX_W-1:0] value,
                                                          input logic [TRK_EXP_W-1:0] exponent);
     /* verilator lint_off UNUSEDSIGNAL */

@@ -12,7 +12,7 @@ package egb_tracker_pkg;
 
   // log ratio, units of 1/1024 octave
   localparam int unsigned TRK_EXP_W = 4;
-  localparam int unsigned TRK_INDEX_W = 7;
+  localparam int unsigned TRK_INDEX_W = 9;
   localparam int unsigned TRK_LOG_FRAC = 10;
   localparam int unsigned TRK_LOG_W = TRK_EXP_W + TRK_LOG_FRAC;
   localparam int unsigned TRK_DIFF_W = TRK_LOG_W + 1;

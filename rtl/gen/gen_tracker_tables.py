@@ -5,7 +5,7 @@ import math
 import pathlib
 import sys
 
-INDEX_W = 7
+INDEX_W = 9
 FRAC_BITS = 10
 VALUE_W = 10
 
