@@ -107,6 +107,7 @@ module egb_engine
   egb_pix_t hold_pix_q;
   egb_fetch_rec_t hold_rec_q;
   logic [GAIN_W-1:0] hold_gain_q;
+  logic hold_line_init_q;
   logic odd_valid_q;
   egb_engine_beat_t odd_beat_q;
   egb_engine_pair_t odd_pair_q;
@@ -184,7 +185,7 @@ module egb_engine
   always_comb begin
     logic err_or_empty;
     err_or_empty = hold_rec_q.err || (hold_rec_q.rec.count == '0);
-    pair_info.init = hold_pix_q.init || odd_pix.init || err_or_empty;
+    pair_info.init = hold_pix_q.init || odd_pix.init || hold_line_init_q || err_or_empty;
     pair_info.pad_any = hold_pix_q.pad || odd_pix.pad;
     pair_info.learn_even = !pair_info.init && !hold_pix_q.pad && !hold_pix_q.freeze;
     pair_info.learn_odd = !pair_info.init && !odd_pix.pad && !odd_pix.freeze;
@@ -221,8 +222,8 @@ module egb_engine
     if (even_issue) begin
       hold_pix_q <= fc_eng_pix;
       hold_rec_q <= fetch_eng_rec;
-      hold_gain_q <= (fc_eng_pix.line >= gain_frame.carry_line) ? gain_frame.carry_gain
-          : gain_frame.gain;
+      hold_gain_q <= gain_frame.gain;
+      hold_line_init_q <= (fc_eng_pix.line >= gain_frame.init_line);
     end
   end
 
@@ -382,14 +383,17 @@ module egb_engine
 
   assign eng_snap = snap_q;
 
-  // first line that a cut frame leaves incomplete
+  // first line that a cut frame leaves incomplete, 0 until the frame issues a pixel
   logic [COORD_W-1:0] cut_line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_line_q <= '0;
+    end else if (cut_issue) begin
+      cut_line_q <= '0;
     end else if (even_issue || odd_issue) begin
-      cut_line_q <= fc_eng_pix.eol ? fc_eng_pix.line + COORD_W'(1) : fc_eng_pix.line;
+      cut_line_q <= fc_eng_pix.eof ? '0
+          : (fc_eng_pix.eol ? fc_eng_pix.line + COORD_W'(1) : fc_eng_pix.line);
     end
   end
 

@@ -246,8 +246,7 @@ package egb_pkg;
   // tracker to engine, gains for the next frame
   typedef struct packed {
     logic [GAIN_W-1:0]  gain;
-    logic [GAIN_W-1:0]  carry_gain;
-    logic [COORD_W-1:0] carry_line;
+    logic [COORD_W-1:0] init_line;
   } egb_gain_t;
 
   // writeback to fetch

@@ -97,7 +97,7 @@ module egb_tracker
   trk_bin_t peak_sum_q;
   logic [TRK_BIN_W-1:0] below_bin;
   logic [TRK_BIN_W-1:0] above_bin;
-  logic carry_in_force_q;
+  logic [COORD_W-1:0] init_next_q;
   logic signed [TRK_BAND_W-1:0] band_low_q;
   logic signed [TRK_BAND_W-1:0] band_high_q;
   logic [TRK_SHARE_W-1:0] share_need_q;
@@ -109,10 +109,6 @@ module egb_tracker
   logic in_band_q;
   logic [GAIN_W-1:0] floor_clamped_q;
   logic [GAIN_W-1:0] gain_new_q;
-  logic [TRK_PRODUCT_W-1:0] carry_product_q;
-  logic carry_round_up_q;
-  logic [TRK_PRODUCT_W-GAIN_FRAC-1:0] carry_rounded;
-  logic [GAIN_W-1:0] carry_new_q;
   logic signed [TRK_BAND_W-1:0] quotient_signed;
 
   assign sample_end = eng_trk_valid && (eng_trk_sample.eof || eng_trk_sample.cut);
@@ -307,7 +303,7 @@ module egb_tracker
           if (majority_pass) begin
             state_q <= TRK_DIVIDE;
           end else begin
-            state_q <= TRK_CARRY_MUL;
+            state_q <= TRK_COMMIT;
           end
         end
         TRK_DIVIDE: begin
@@ -316,10 +312,7 @@ module egb_tracker
           end
         end
         TRK_DEAD_BAND: state_q <= TRK_CLAMP;
-        TRK_CLAMP: state_q <= TRK_CARRY_MUL;
-        TRK_CARRY_MUL: state_q <= TRK_CARRY_ROUND;
-        TRK_CARRY_ROUND: state_q <= TRK_CARRY_ADD;
-        TRK_CARRY_ADD: state_q <= TRK_COMMIT;
+        TRK_CLAMP: state_q <= TRK_COMMIT;
         TRK_COMMIT: state_q <= TRK_COLLECT;
         default: state_q <= TRK_COLLECT;
       endcase
@@ -335,7 +328,9 @@ module egb_tracker
       peak_q[0] <= (fullest_q == '0) ? '0 : bin_q[below_bin];
       peak_q[1] <= bin_q[fullest_q];
       peak_q[2] <= (fullest_q == TRK_BIN_LAST) ? '0 : bin_q[above_bin];
-      carry_in_force_q <= (cut_line_q >= gain_q.carry_line);
+      // unfinished lines that missed a gain other than one wait for their initialization
+      init_next_q <= ((gain_q.gain != GAIN_ONE) || (cut_line_q >= gain_q.init_line)) ? cut_line_q
+          : gain_q.init_line;
     end
 
     if (state_q == TRK_SUM_PAIR) begin
@@ -392,35 +387,12 @@ module egb_tracker
     end
   end
 
-  // carry gain, half to even
-  assign carry_rounded = carry_product_q[TRK_PRODUCT_W-1:GAIN_FRAC] +
-      (TRK_PRODUCT_W - GAIN_FRAC)'(carry_round_up_q);
-
-  always_ff @(posedge clk) begin
-    if (state_q == TRK_CARRY_MUL) begin
-      carry_product_q <= TRK_PRODUCT_W'(gain_new_q) *
-          TRK_PRODUCT_W'(carry_in_force_q ? gain_q.carry_gain : gain_q.gain);
-    end
-
-    if (state_q == TRK_CARRY_ROUND) begin
-      carry_round_up_q <= (carry_product_q[GAIN_FRAC-1:0] > {1'b1, {(GAIN_FRAC - 1) {1'b0}}}) ||
-          ((carry_product_q[GAIN_FRAC-1:0] == {1'b1, {(GAIN_FRAC - 1) {1'b0}}}) &&
-           carry_product_q[GAIN_FRAC]);
-    end
-
-    if (state_q == TRK_CARRY_ADD) begin
-      carry_new_q <= (carry_rounded[TRK_PRODUCT_W-GAIN_FRAC-1:GAIN_W] != '0) ? '1 :
-          carry_rounded[GAIN_W-1:0];
-    end
-  end
-
   // commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b1;
       gain_q.gain <= GAIN_ONE;
-      gain_q.carry_gain <= GAIN_ONE;
-      gain_q.carry_line <= TRK_LINE_NONE;
+      gain_q.init_line <= TRK_LINE_NONE;
     end else begin
       if (sample_end) begin
         ready_q <= 1'b0;
@@ -430,8 +402,7 @@ module egb_tracker
 
       if (state_q == TRK_COMMIT) begin
         gain_q.gain <= gain_new_q;
-        gain_q.carry_gain <= frame_cut_q ? carry_new_q : gain_new_q;
-        gain_q.carry_line <= frame_cut_q ? cut_line_q : TRK_LINE_NONE;
+        gain_q.init_line <= frame_cut_q ? init_next_q : TRK_LINE_NONE;
       end
     end
   end

@@ -23,7 +23,6 @@ package egb_tracker_pkg;
   localparam int unsigned TRK_MAJORITY_W = 8;
   localparam int unsigned TRK_SHARE_W = TRK_COUNT_W + TRK_MAJORITY_W;
   localparam int unsigned TRK_BAND_W = GAIN_W + 2;
-  localparam int unsigned TRK_PRODUCT_W = 2 * GAIN_W;
   localparam logic [COORD_W-1:0] TRK_LINE_NONE = '1;
 
   typedef struct packed {
@@ -42,9 +41,6 @@ package egb_tracker_pkg;
     TRK_DIVIDE,
     TRK_DEAD_BAND,
     TRK_CLAMP,
-    TRK_CARRY_MUL,
-    TRK_CARRY_ROUND,
-    TRK_CARRY_ADD,
     TRK_COMMIT
   } trk_state_e;
 

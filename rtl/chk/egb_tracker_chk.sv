@@ -17,6 +17,8 @@ module egb_tracker_chk
     input logic                                track_en_q,
     input logic              [     GAIN_W-1:0] clamp_lo_q,
     input logic              [     GAIN_W-1:0] clamp_hi_q,
+    input logic                                frame_cut_q,
+    input logic              [    COORD_W-1:0] cut_line_q,
     input trk_bin_t          [   TRK_BINS-1:0] bin_q,
     input logic              [   TRK_BINS-1:0] bin_hit_s5,
     input logic                                add_s5,
@@ -69,9 +71,16 @@ module egb_tracker_chk
       trk_eng_ready
   ) && !track_en_q |-> trk_eng_gain.gain == GAIN_ONE);
 
-  a_no_carry_after_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_eng_gain.carry_line == TRK_LINE_NONE |-> trk_eng_gain.carry_gain == trk_eng_gain.gain);
+  // init line, set only by a cut and never above the cut
+  a_no_init_after_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      trk_eng_ready
+  ) && !frame_cut_q |-> trk_eng_gain.init_line == TRK_LINE_NONE);
+
+  a_init_from_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      trk_eng_ready
+  ) && frame_cut_q |-> trk_eng_gain.init_line >= cut_line_q);
 
   // histogram
   a_one_bin_per_sample :
@@ -115,10 +124,16 @@ module egb_tracker_chk
       trk_eng_ready
   ) && trk_eng_gain.gain != GAIN_ONE);
 
-  c_carry :
+  c_init_at_cut :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(
       trk_eng_ready
-  ) && trk_eng_gain.carry_gain != trk_eng_gain.gain);
+  ) && frame_cut_q && trk_eng_gain.init_line == cut_line_q);
+
+  c_init_kept_below_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      trk_eng_ready
+  ) && frame_cut_q && trk_eng_gain.init_line > cut_line_q
+      && trk_eng_gain.init_line != TRK_LINE_NONE);
 
 endmodule
 
