@@ -20,7 +20,7 @@ module tb;
   int frames_checked = 0;
   int mismatches = 0;
   int gains_applied = 0;
-  int carries = 0;
+  int init_lines = 0;
 
   always #1 clk = ~clk;
 
@@ -73,19 +73,17 @@ module tb;
     wait_ready();
     frames_checked++;
     if (trk_eng_gain.gain != GAIN_W'(fields[0]) ||
-        trk_eng_gain.carry_gain != GAIN_W'(fields[1]) ||
-        trk_eng_gain.carry_line != COORD_W'(fields[2]) ||
+        trk_eng_gain.init_line != COORD_W'(fields[1]) ||
         trk_regs_gain != GAIN_W'(fields[0])) begin
       mismatches++;
-      $error("frame %0d: gain %h carry %h line %0d, expected %h %h %0d", frames_checked,
-             trk_eng_gain.gain, trk_eng_gain.carry_gain, trk_eng_gain.carry_line, fields[0],
-             fields[1], fields[2]);
+      $error("frame %0d: gain %h init line %0d, expected %h %0d", frames_checked,
+             trk_eng_gain.gain, trk_eng_gain.init_line, fields[0], fields[1]);
     end
     if (trk_eng_gain.gain != GAIN_ONE) gains_applied++;
-    if (trk_eng_gain.carry_line != '1) carries++;
+    if (trk_eng_gain.init_line != '1) init_lines++;
     if (frames_checked <= 18) begin
-      $display("frame %0d: gain %h carry_gain %h carry_line %0d", frames_checked,
-               trk_eng_gain.gain, trk_eng_gain.carry_gain, trk_eng_gain.carry_line);
+      $display("frame %0d: gain %h init_line %0d", frames_checked, trk_eng_gain.gain,
+               trk_eng_gain.init_line);
     end
   endtask
 
@@ -99,8 +97,7 @@ module tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    if (!trk_eng_ready || trk_eng_gain.gain != GAIN_ONE || trk_eng_gain.carry_gain != GAIN_ONE ||
-        trk_eng_gain.carry_line != '1) begin
+    if (!trk_eng_ready || trk_eng_gain.gain != GAIN_ONE || trk_eng_gain.init_line != '1) begin
       $error("reset state");
     end
 
@@ -144,7 +141,7 @@ module tb;
         ));
         send_sample();
       end else if (kind == 2) begin
-        void'($fscanf(stim_file, "%d %d %d", fields[0], fields[1], fields[2]));
+        void'($fscanf(stim_file, "%d %d", fields[0], fields[1]));
         check_gain();
       end else begin
         $error("unknown stimulus record %0d", kind);
@@ -152,8 +149,8 @@ module tb;
       end
     end
 
-    $display("tracker: %0d frames checked, %0d mismatches, %0d gains applied, %0d carries",
-             frames_checked, mismatches, gains_applied, carries);
+    $display("tracker: %0d frames checked, %0d mismatches, %0d gains applied, %0d init lines",
+             frames_checked, mismatches, gains_applied, init_lines);
     if (frames_checked < 400) $error("too few frames checked");
     $finish;
   end

@@ -1,4 +1,4 @@
-"""The fixed-point tracker model of dv/model, loaded from its shared library."""
+"""The fixed-point tracker model, loaded from its shared library."""
 
 import ctypes
 
@@ -60,6 +60,6 @@ class Tracker:
         _lib.egb_trk_feed(self.handle, sof, eof, cut, stable, parity, line, luma, mean)
 
     def gains(self):
-        values = (ctypes.c_uint32 * 3)()
+        values = (ctypes.c_uint32 * 2)()
         _lib.egb_trk_gain(self.handle, values)
         return tuple(values)

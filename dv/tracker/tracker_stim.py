@@ -37,7 +37,7 @@ class Writer:
         if cut_line is not None:
             self.sample(0, 0, 1, 0, cut_line, 0, 0, 0)
         expected = self.tracker.gains()
-        self.file.write("2 {} {} {}\n".format(*expected))
+        self.file.write("2 {} {}\n".format(*expected))
         self.results.append((label, expected))
         return expected
 
@@ -51,21 +51,17 @@ HEIGHT = 96
 NOISE = 6.0
 
 
-def gain_for_line(gains, line):
-    return gains[1] if line >= gains[2] else gains[0]
-
-
 def scene(writer, rng, name, light, walker=None, frames=None):
     """Emulate the engine's model of a textured floor under a lighting sequence."""
     floor = [[300 + 400 * ((x * 7 + y * 13) % 64) / 63 for x in range(WIDTH)] for y in range(HEIGHT)]
     model = [row[:] for row in floor]
-    gains = (GAIN_ONE, GAIN_ONE, LINE_NONE)
+    gains = (GAIN_ONE, LINE_NONE)
     seen = []
     for frame_index, level in enumerate(light):
         writer.config(1, 128, 328, 0x2000, 0x7FFF)
         samples = []
         for y in range(HEIGHT):
-            rescale = gain_for_line(gains, y) / GAIN_ONE
+            rescale = gains[0] / GAIN_ONE
             for x in range(WIDTH):
                 model[y][x] *= rescale
                 mean = min(1023, int(round(model[y][x])))
@@ -88,25 +84,52 @@ def directed_frames(writer):
     """Boundaries of every exact comparison in the tracker rules."""
     wide = (0x0001, 0xFFFF)
 
-    # gain 16'h4001 in force, then a cut whose carry product is an exact half
+    # a cut under a gain other than one starts the init line at the cut
     writer.config(1, 0, 0, 0x4001, 0x4001)
-    writer.frame(uniform(200, 666, 512), label="gain 4001")
+    expected = writer.frame(uniform(200, 666, 512), label="gain 4001")
+    assert expected == (0x4001, LINE_NONE), expected
     writer.config(1, 0, 0, 0x0001, 0x6000)
-    expected = writer.frame(uniform(200, 760, 500, line=60), cut_line=50, label="cut, carry tie")
-    assert expected[1] == 0x6002, expected
-
-    # second cut exactly at the carry line takes the carry gain
-    writer.config(1, 0, 0, *wide)
-    writer.frame(uniform(150, 520, 400, line=10), cut_line=50, label="cut at the carry line")
-    writer.config(1, 0, 0, *wide)
-    writer.frame(uniform(150, 520, 400, line=10), cut_line=49, label="cut above the carry line")
+    expected = writer.frame(uniform(200, 760, 500, line=60), cut_line=50, label="cut under 4001")
+    assert expected == (0x6000, 50), expected
     writer.config(0, 0, 0, *wide)
-    writer.frame(uniform(150, 520, 400, line=10), cut_line=70, label="cut, tracking off")
+    expected = writer.frame(uniform(150, 520, 400, line=10), cut_line=70, label="cut below, tracking off")
+    assert expected == (GAIN_ONE, 70), expected
+
+    # cuts under a gain of one keep the lower of the two lines
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(150, 500, 500, line=10), cut_line=30, label="cut above, gain one")
+    assert expected == (GAIN_ONE, 70), expected
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(150, 500, 500, line=80), cut_line=95, label="cut below, gain one")
+    assert expected == (GAIN_ONE, 95), expected
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(150, 500, 500, line=80), cut_line=95, label="cut at the line, gain one")
+    assert expected == (GAIN_ONE, 95), expected
+
+    # a gain measured in a cut frame, then a cut above the init line under that gain
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(150, 700, 500, line=3), cut_line=5, label="gain from a cut frame")
+    assert expected[0] != GAIN_ONE and expected[1] == 95, expected
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(100, 700, 500, line=1), cut_line=2, label="cut above, under a gain")
+    assert expected[0] != GAIN_ONE and expected[1] == 2, expected
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame([], cut_line=0, label="cut before the first pixel")
+    assert expected == (GAIN_ONE, 0), expected
+
+    # a complete frame clears the line, after which a cut under a gain of one sets none
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(100, 500, 500), label="complete")
+    assert expected == (GAIN_ONE, LINE_NONE), expected
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(100, 500, 500, line=10), cut_line=10, label="cut, nothing missed")
+    assert expected == (GAIN_ONE, LINE_NONE), expected
     writer.config(1, 0, 0, 0xFFFF, 0xFFFF)
-    writer.frame(uniform(100, 700, 500, line=3), cut_line=5, label="gain at the format limit")
-    writer.config(1, 0, 0, 0xFFFF, 0xFFFF)
-    expected = writer.frame(uniform(100, 700, 500, line=3), cut_line=2, label="carry saturates")
-    assert expected[1] == 0xFFFF, expected
+    expected = writer.frame(uniform(100, 700, 500, line=3), cut_line=4095, label="cut at the last line")
+    assert expected == (0xFFFF, LINE_NONE), expected
+    writer.config(1, 0, 0, *wide)
+    expected = writer.frame(uniform(100, 500, 500), cut_line=4094, label="cut under the format limit")
+    assert expected == (GAIN_ONE, 4094), expected
     writer.config(1, 0, 0, *wide)
     writer.frame(uniform(100, 500, 500), label="back to one")
 
