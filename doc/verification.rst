@@ -29,8 +29,11 @@ Models
      - bit-exact records, results, tracker samples and gains, written from
        `Pixel processing` and `Illumination tracker`. The engine model stops
        on a written record that breaks the order rule of `Pixel processing`,
-       section Sort. The tracker model is also built as a shared library, from
-       which the tracker's stimulus scripts take their expected gains
+       section Sort
+   * - tracker stimulus model (``dv/tracker``)
+     - a second fixed-point tracker, written from `Illumination tracker` and
+       built as a shared library, from which the tracker's stimulus scripts
+       take their expected gains and init lines
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
        disagreement and noise figures. Its results also carry the matched
@@ -130,10 +133,12 @@ Testbenches
        pixel and record by record, with tight and roomy credits
    * - ``test-tracker``, ``test-tracker-reset``, ``test-model``
      - illumination tracker
-     - static, +30%, -30% and dark-walker scenes, directed and random frames
-       and frames after reset, with expected gains from the fixed-point
-       tracker model (``test-tracker``, ``test-tracker-reset``), and random
-       frames against the same model in a C++ harness (``test-model``)
+     - static, +30%, -30% and dark-walker scenes, directed and random frames,
+       runs of cut frames at different lines, and frames after reset, with
+       the gain and init line read after every frame and compared with the
+       tracker stimulus model (``test-tracker``, ``test-tracker-reset``), and
+       random frames against the fixed-point model in a C++ harness
+       (``test-model``)
    * - ``test-shadow``
      - shadow classifier
      - random results with patches whose luma and mean sit exactly on the
@@ -741,7 +746,7 @@ Cover points
 
 The engine testbench counts its cover points and fails when one is never
 reached: initialization by the line map, by a read error, by count 0 and with
-padding in the pair; half pair; gain above and below one; carry gain; mono
+padding in the pair; half pair; gain above and below one; initialization by the init line alone; mono
 and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
 stable samples; a match at each rank; no match with and without replacement;
 a pixel within five deviations of slot 0 that matched nothing, and a matched

@@ -36,6 +36,9 @@ void write_port(VlWide<N>& port, const Packed& value) {
 inline void write_port(QData& port, const Packed& value) {
   port = value.low64();
 }
+inline void write_port(IData& port, const Packed& value) {
+  port = static_cast<IData>(value.low64());
+}
 template <std::size_t N>
 Packed read_port(const VlWide<N>& port, int width) {
   Packed value(width);
@@ -78,9 +81,15 @@ struct Fetch {
   bool still[2] = {false, false};
 };
 
+// the tracker's gains as the engine takes them
+struct FrameGain {
+  uint32_t gain = egb::kGainOne;
+  uint32_t init_line = 4095;
+};
+
 struct Frame {
   egb::Config cfg;
-  egb::Gain gain;
+  FrameGain gain;
   bool parity = false;
   bool cut = false;
   Packed snap;
@@ -190,7 +199,7 @@ class Bench {
  private:
   // stimulus
   egb::Config random_config(int frame, uint32_t width);
-  egb::Gain random_gain(uint32_t height);
+  FrameGain random_gain(uint32_t height);
   Fetch random_fetch(const egb::Config& cfg, const egb::PixelIn pix[2]);
   void coarse_order_case(const egb::Config& cfg, egb::PixModel& m);
   uint32_t pick_luma();
@@ -240,7 +249,7 @@ class Bench {
     kFastRate,
     kGainAbove,
     kGainBelow,
-    kCarryGain,
+    kInitLine,
     kColorPair,
     kMonoPair,
     kChromaForeground,
@@ -353,8 +362,8 @@ egb::Config Bench::random_config(int frame, uint32_t width) {
   return c;
 }
 
-egb::Gain Bench::random_gain(uint32_t height) {
-  egb::Gain g;
+FrameGain Bench::random_gain(uint32_t height) {
+  FrameGain g;
   uint32_t roll = rng_.below(10);
   auto any_gain = [&]() -> uint32_t {
     uint32_t kind = rng_.below(5);
@@ -368,11 +377,9 @@ egb::Gain Bench::random_gain(uint32_t height) {
     // gain one
   } else if (roll < 7) {
     g.gain = any_gain();
-    g.carry_gain = g.gain;
   } else {
     g.gain = any_gain();
-    g.carry_gain = any_gain();
-    g.carry_line = rng_.below(4) == 0 ? 4095 : rng_.below(height + 1);
+    g.init_line = rng_.below(4) == 0 ? 4095 : rng_.below(height + 1);
   }
   return g;
 }
@@ -712,16 +719,22 @@ void Bench::build() {
       }
       pc.fetched = fetch.rec;
       pc.err = fetch.err;
-      pc.gain = egb::gain_for_line(frame.gain, pc.pix[0].line);
+      pc.gain = frame.gain.gain;
       const int pair_index = static_cast<int>(pairs_.size());
       pairs_.push_back(pc);
       fetches_.push_back(fetch);
 
+      // a line at or beyond the init line is initialized like a pixel with init
+      egb::PixelIn model_pix[2] = {pc.pix[0], pc.pix[1]};
+      if (pc.pix[0].line >= frame.gain.init_line) {
+        model_pix[0].init = true;
+        model_pix[1].init = true;
+      }
       egb::PairOut out =
-          pc.half ? egb::process_half_pair(frame.cfg, pc.pix[0], fetch.rec,
+          pc.half ? egb::process_half_pair(frame.cfg, model_pix[0], fetch.rec,
                                            fetch.err, pc.gain)
-                  : egb::process_pair(frame.cfg, pc.pix, fetch.rec, fetch.err,
-                                      pc.gain);
+                  : egb::process_pair(frame.cfg, model_pix, fetch.rec,
+                                      fetch.err, pc.gain);
       if (out.read_error) ++exp_read_errors_;
       cover_pair(frame, pc, out);
       const int produced = pc.half ? 1 : 2;
@@ -769,7 +782,7 @@ const char* Bench::bin_name(int bin) {
   static const char* const names[] = {
       "match0",    "match1",     "match2",     "replace",    "nomatch_frozen",
       "init_flag", "init_err",   "init_count0", "init_pad",  "frozen",
-      "padding",   "fast_rate",  "gain_above", "gain_below", "carry_gain",
+      "padding",   "fast_rate",  "gain_above", "gain_below", "init_line",
       "color",     "mono",       "chroma_fg",  "stable",     "half_pair",
       "cut_odd",   "cut_eol",    "weights_past_one", "luma0",  "luma1023",
       "sort_coarse", "sort_clamp", "near_unmatched", "far_matched"};
@@ -778,7 +791,8 @@ const char* Bench::bin_name(int bin) {
 
 void Bench::cover_pair(const Frame& frame, const PairCase& pc,
                        const egb::PairOut& out) {
-  const bool init = pc.pix[0].init || pc.pix[1].init || pc.err ||
+  const bool line_init = pc.pix[0].line >= frame.gain.init_line;
+  const bool init = pc.pix[0].init || pc.pix[1].init || line_init || pc.err ||
                     pc.fetched.count == 0;
   if (pc.pix[0].init || pc.pix[1].init) ++cover_[kInitFlag];
   if (pc.err) ++cover_[kInitErr];
@@ -787,10 +801,7 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
   if (pc.half) ++cover_[kHalfPair];
   if (pc.gain > egb::kGainOne) ++cover_[kGainAbove];
   if (pc.gain < egb::kGainOne) ++cover_[kGainBelow];
-  if (pc.pix[0].line >= frame.gain.carry_line &&
-      frame.gain.carry_gain != frame.gain.gain) {
-    ++cover_[kCarryGain];
-  }
+  if (line_init && !pc.pix[0].init && !pc.pix[1].init) ++cover_[kInitLine];
   ++cover_[frame.cfg.color ? kColorPair : kMonoPair];
   if (!init && pc.fetched.count < frame.cfg.fast_count &&
       egb::fast_rate(pc.fetched.count) > frame.cfg.alpha) {
@@ -904,9 +915,9 @@ void Bench::report_pair(int index) {
   if (failures_ > 12) return;
   const PairCase& pc = pairs_[index];
   const Frame& frame = frames_[pc.frame];
-  std::printf("  frame %d parity %d cut %d gain %04x carry %04x@%u used %04x\n",
+  std::printf("  frame %d parity %d cut %d gain %04x init line %u used %04x\n",
               pc.frame, frame.parity, frame.cut, frame.gain.gain,
-              frame.gain.carry_gain, frame.gain.carry_line, pc.gain);
+              frame.gain.init_line, pc.gain);
   std::printf("  %s\n", describe_config(frame.cfg).c_str());
   if (pc.marker) {
     std::printf("  cut marker line %u\n", pc.pix[0].line);
@@ -1024,8 +1035,7 @@ void Bench::drive() {
         const Layout& l = egb::gain_layout();
         Packed v(l.width());
         v.set(l, "gain", frames_[next].gain.gain);
-        v.set(l, "carry_gain", frames_[next].gain.carry_gain);
-        v.set(l, "carry_line", frames_[next].gain.carry_line);
+        v.set(l, "init_line", frames_[next].gain.init_line);
         write_port(d.trk_eng_gain, v);
       }
     }
@@ -1058,11 +1068,11 @@ void Bench::sample() {
         std::snprintf(text, sizeof text,
                       "frame %d: first pixel issued while the last sample of "
                       "frame %d (its final beat issued at cycle %" PRIu64
-                      ") has not reached the tracker; gains %04x/%04x would be "
-                      "latched",
+                      ") has not reached the tracker; gain %04x, init line %u "
+                      "would be latched",
                       beat.frame, beat.frame - 1, last_final_issue_,
                       frames_[beat.frame - 1].gain.gain,
-                      frames_[beat.frame - 1].gain.carry_gain);
+                      frames_[beat.frame - 1].gain.init_line);
         fail(text);
       }
       ++frames_started_;
@@ -1242,8 +1252,7 @@ int Bench::run() {
     const Layout& l = egb::gain_layout();
     Packed v(l.width());
     v.set(l, "gain", frames_[0].gain.gain);
-    v.set(l, "carry_gain", frames_[0].gain.carry_gain);
-    v.set(l, "carry_line", frames_[0].gain.carry_line);
+    v.set(l, "init_line", frames_[0].gain.init_line);
     write_port(d.trk_eng_gain, v);
   }
   for (int i = 0; i < 4; ++i) {
