@@ -44,10 +44,42 @@ Input FIFO and overflow
 Every transferred beat is written into the input FIFO with its ``tuser`` and
 ``tlast``. The FIFO holds 4,096 beats. A beat that is transferred while the
 FIFO holds 4,096 beats is dropped whole, ``tuser`` and ``tlast`` included,
-and raises OVERFLOW. Nothing else is done about it: the length rules below
-see the stream without that beat. Which beat is dropped depends on the memory
-and output timing, so a test that compares with the transaction model either
-avoids overflow or gives the model the dropped beats.
+and raises OVERFLOW. Nothing else is done about it. The dropped beats are
+removed from the input stream before any rule of `Lines and frames`_
+applies, and the block then behaves exactly as if the source had sent the
+stream without them. Which beat is dropped depends on the memory and output
+timing, so a test that compares with the transaction model either avoids
+overflow or gives the model the input stream with the dropped beats removed.
+The frame controller's signal ``overflow_d`` is high in exactly the clock in
+which a transferred beat is dropped, and a testbench can take the dropped
+beats from it.
+
+Every result of a frame with dropped beats follows from the rules for the
+stream without them:
+
+* A dropped beat inside a line whose ``tlast`` beat is kept shortens the
+  line by one. The later beats of the line move one pixel to the left, the
+  line ends short and is padded (SHORT_LINE).
+* A dropped ``tlast`` beat joins the line to the next one. The next line's
+  first beat becomes pixel ``x = W-1``, the line is long (LONG_LINE), and
+  the rest of the next line is dropped up to its ``tlast``. The frame then
+  lacks at least one line.
+* A dropped ``tuser`` beat removes the start of that frame. Its beats go to
+  the frame before it: they are dropped as extra beats when that frame is
+  complete (EXTRA_LINE), and continue it when it is open. The lost frame has
+  no FRAME_START, no FRAME_DONE and no ``seq``.
+* A frame that lacks beats is not complete when its last kept beat has been
+  read, and stays open until the next beat with ``tuser`` cuts it
+  (CUT_FRAME). From then on it is an ordinary cut frame. Its output stream,
+  mask lines, tile rows and model records are those of a cut frame whose
+  produced pixels are the frame's pixels built from the kept beats (see
+  Post-engine chain, Denoise blender, Cut frames, Model memory traffic,
+  Frames and cuts, and Mask and statistics traffic, Frames, cuts and
+  changes). Its zone counts are discarded, and the records that it did not
+  reach keep their contents.
+
+Overflow never stops the block. ``s_axis_video_tready`` stays high, and
+every later start of frame is taken as usual.
 
 Minimum blanking
 ~~~~~~~~~~~~~~~~
@@ -337,6 +369,53 @@ is the end of frame beat of a complete frame and the last beat, completion
 included, of a cut frame. In a model frame it comes from the denoise
 blender. A cut frame that sends no beat has its output done once every beat
 of the earlier frames has been taken.
+
+Completion with the input idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the input stops, the block finishes every frame that has ended, with
+or without overflow before. A frame has ended when its pixel ``(W-1, H-1)``
+has been produced or a later beat with ``tuser`` has been transferred. Within
+``T`` clocks of the last transferred beat, every such frame has raised
+FRAME_DONE, every output beat of it has been taken, and neither AXI manager
+has a transaction outstanding: every burst accepted on AR has had its last R
+beat, and every burst accepted on AW has had its W beats and its B response.
+
+::
+
+  T = P + F * D
+  D = (4k + 2) * W + R + 3000
+
+``P`` is the number of pixels, padding included, that the controller still
+produces from the beats in the FIFO when the input stops. It is at most
+4,096 when every line has its ``tlast``, and at most ``W`` for each beat
+otherwise. ``F`` is the number of frames that have ended but not raised
+FRAME_DONE, the ones whose start is still in the FIFO included. It is at
+most four more than the number of starts of frame among the last 4,096 beats
+transferred. ``D`` bounds the time that one frame adds after its last pixel
+with every earlier frame done: ``k`` is the morphology's kernel size (3 or
+5), ``W`` the largest width of these frames and ``R`` the largest read
+latency. The terms of ``D`` are the post-engine chain's drain of
+``(2k + 1) * W + 496`` clocks (Post-engine chain, Denoise blender, Drain and
+blanking), the removal of a cut frame's candidates before a bypass frame
+(about ``2k * W``), one read latency for the frame's first record, and the
+B responses of its last model and mask writes. ``T`` holds under the memory
+conditions of `Minimum blanking`_: ``R`` at most 480 clocks, R beats of a
+burst back to back, ``m_axi_model_awready``, ``m_axi_model_wready``,
+``m_axi_mask_awready`` and ``m_axi_mask_wready`` high, every B response on
+either port within 1,000 clocks of its burst's last W beat, and
+``m_axis_video_tready`` high.
+
+A frame that is still open when the input stops, because beats of it were
+dropped or the source stopped inside it, stays open and raises no FRAME_DONE
+until a beat with ``tuser`` cuts it. No transaction is outstanding for it
+after ``T`` either, but records, mask words, tile rows and output lines of
+its last pixels can stay inside the block until it ends. When the next frame
+starts, the open frame is cut and becomes a frame that has ended, so ``T``
+from that start of frame applies to it, with ``P`` and ``F`` counted at that
+start. A test that ends on a frame with dropped beats therefore sends a
+further frame after the idle time, and every frame before that one then
+raises FRAME_DONE.
 
 Reset of the video path
 ~~~~~~~~~~~~~~~~~~~~~~~
