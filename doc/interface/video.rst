@@ -388,11 +388,12 @@ beat, and every burst accepted on AW has had its W beats and its B response.
 
 ``P`` is the number of pixels, padding included, that the controller still
 produces from the beats in the FIFO when the input stops. It is at most
-4,096 when every line has its ``tlast``, and at most ``W`` for each beat
-otherwise. ``F`` is the number of frames that have ended but not raised
-FRAME_DONE, the ones whose start is still in the FIFO included. It is at
-most four more than the number of starts of frame among the last 4,096 beats
-transferred. ``D`` bounds the time that one frame adds after its last pixel
+``W`` for each of these beats and at most ``W * H`` for each frame. ``F`` is
+the number of frames that have ended but not raised FRAME_DONE, the ones
+whose start is still in the FIFO included. At most four frames wait for
+FRAME_DONE at once, so ``F`` is at most four more than the number of starts
+of frame among the last 4,096 beats kept (transferred and not dropped).
+``D`` bounds the time that one frame adds after its last pixel
 with every earlier frame done: ``k`` is the morphology's kernel size (3 or
 5), ``W`` the largest width of these frames and ``R`` the largest read
 latency. The terms of ``D`` are the post-engine chain's drain of
