@@ -375,7 +375,7 @@ Completion with the input idle
 
 When the input stops, the block finishes every frame that has ended, with
 or without overflow before. A frame has ended when its pixel ``(W-1, H-1)``
-has been produced or a later beat with ``tuser`` has been transferred. Within
+has been produced or a later beat with ``tuser`` has been kept. Within
 ``T`` clocks of the last transferred beat, every such frame has raised
 FRAME_DONE, every output beat of it has been taken, and neither AXI manager
 has a transaction outstanding: every burst accepted on AR has had its last R
@@ -397,10 +397,13 @@ of frame among the last 4,096 beats kept (transferred and not dropped).
 with every earlier frame done: ``k`` is the morphology's kernel size (3 or
 5), ``W`` the largest width of these frames and ``R`` the largest read
 latency. The terms of ``D`` are the post-engine chain's drain of
-``(2k + 1) * W + 496`` clocks (Post-engine chain, Denoise blender, Drain and
-blanking), the removal of a cut frame's candidates before a bypass frame
-(about ``2k * W``), one read latency for the frame's first record, and the
-B responses of its last model and mask writes. ``T`` holds under the memory
+``(2k + 1) * W + 496`` clocks (the shadow classifier's ``W + 32``, the
+morphology's ``(2k - 2) * W + 400`` and the blender's ``2W + 64``, given
+under Post-engine chain), the removal of a cut frame's candidates before a
+bypass frame (about ``2k * W``), one read latency for the frame's first
+record, and a constant that holds the B responses of the last model and
+mask writes (2,000 clocks), the controller's and the engine's end of frame
+and the writes of the last line. ``T`` holds under the memory
 conditions of `Minimum blanking`_: ``R`` at most 480 clocks, R beats of a
 burst back to back, ``m_axi_model_awready``, ``m_axi_model_wready``,
 ``m_axi_mask_awready`` and ``m_axi_mask_wready`` high, every B response on
@@ -411,12 +414,13 @@ A frame that is still open when the input stops, because beats of it were
 dropped or the source stopped inside it, stays open and raises no FRAME_DONE
 until a beat with ``tuser`` cuts it. No transaction is outstanding for it
 after ``T`` either, but records, mask words, tile rows and output lines of
-its last pixels can stay inside the block until it ends. When the next frame
-starts, the open frame is cut and becomes a frame that has ended, so ``T``
-from that start of frame applies to it, with ``P`` and ``F`` counted at that
-start. A test that ends on a frame with dropped beats therefore sends a
-further frame after the idle time, and every frame before that one then
-raises FRAME_DONE.
+its last pixels can stay inside the block until it ends. Once a kept beat
+with ``tuser`` has cut it, it is a frame that has ended, and ``T`` applies
+again from the last beat transferred after that. A test that ends on a frame
+with dropped beats therefore sends a further frame after the idle time, and
+every frame before that one then raises FRAME_DONE. The further frame
+follows a cut frame, which `Minimum blanking`_ does not cover, so a test that
+must avoid new overflow leaves the input idle for ``T`` again after it.
 
 Reset of the video path
 ~~~~~~~~~~~~~~~~~~~~~~~
