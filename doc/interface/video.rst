@@ -57,9 +57,9 @@ beats from it.
 Every result of a frame with dropped beats follows from the rules for the
 stream without them:
 
-* A dropped beat inside a line whose ``tlast`` beat is kept shortens the
-  line by one. The later beats of the line move one pixel to the left, the
-  line ends short and is padded (SHORT_LINE).
+* A dropped beat inside a line of ``W`` beats whose ``tlast`` beat is kept
+  shortens the line by one. The later beats of the line move one pixel to
+  the left, and the line ends short and is padded (SHORT_LINE).
 * A dropped ``tlast`` beat joins the line to the next one. The next line's
   first beat becomes pixel ``x = W-1``, the line is long (LONG_LINE), and
   the rest of the next line is dropped up to its ``tlast``. The frame then
