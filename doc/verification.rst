@@ -32,9 +32,11 @@ Models
        section Sort. After a cut frame the tracker model gives the init line
        of `Illumination tracker`, section Cut frames, and the engine model
        initializes every pair at or beyond it. The tracker model computes its
-       log table of 512 entries from the definition in section Log ratio. It
-       is also built as a shared library, from which the tracker's stimulus
-       scripts take their expected gains
+       log table of 512 entries from the definition in section Log ratio
+   * - tracker stimulus model (``dv/tracker``)
+     - a second fixed-point tracker, written from `Illumination tracker` and
+       built as a shared library, from which the tracker's stimulus scripts
+       take their expected gains and init lines
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
        disagreement and noise figures. Its results also carry the matched
@@ -136,12 +138,14 @@ Testbenches
        pixel and record by record, with tight and roomy credits
    * - ``test-tracker``, ``test-tracker-reset``, ``test-model``
      - illumination tracker
-     - static, +30%, -30% and dark-walker scenes, directed and random frames
-       and frames after reset, with expected gains from the fixed-point
-       tracker model (``test-tracker``, ``test-tracker-reset``), and random
-       frames against the same model in a C++ harness (``test-model``), which
-       fails unless each seed reaches a gain other than one, an init line,
-       and a cut under a gain of one that keeps the line of an earlier cut
+     - static, +30%, -30% and dark-walker scenes, directed and random frames,
+       runs of cut frames at different lines, and frames after reset, with
+       the gain and init line read after every frame and compared with the
+       tracker stimulus model (``test-tracker``, ``test-tracker-reset``), and
+       random frames against the fixed-point model in a C++ harness
+       (``test-model``), which fails unless each seed reaches a gain other
+       than one, an init line, and a cut under a gain of one that keeps the
+       line of an earlier cut
    * - ``test-shadow``
      - shadow classifier
      - random results with patches whose luma and mean sit exactly on the
@@ -766,8 +770,7 @@ Cover points
 
 The engine testbench counts its cover points and fails when one is never
 reached: initialization by the line map, by a read error, by count 0 and with
-padding in the pair; half pair; gain above and below one; initialization by
-the tracker's init line alone; mono
+padding in the pair; half pair; gain above and below one; initialization by the init line alone; mono
 and color pairs; fast rate; frozen and padding pixels; luma at 0 and 1023;
 stable samples; a match at each rank; no match with and without replacement;
 a pixel within five deviations of slot 0 that matched nothing, and a matched
@@ -984,10 +987,13 @@ back-pressure, so a push into a full queue would drop bursts and with them
 that change. The queue task of the same target reaches such an overflow 18
 clocks after reset under the writeback's own interface rules (the framing,
 one credit per record or cut marker, and a record before every cut marker).
-In the block, only the frame controller's limit of four frames waiting for
-FRAME_DONE and the credits stand against such an overflow. The writeback
-checker asserts in every simulation that the queue never overflows, but no
-proof of that bound was made, so M22 stays waived.
+That run was made on the writeback before each credit reserved a buffer beat
+and a burst queue entry. The writeback now holds at most 64 credits out
+against a 64-entry queue, and its checker asserts in every simulation that
+queued bursts plus credits out never exceed the queue and that the queue never
+overflows. The queue task still expects the old overflow and was not run on
+the new writeback, and no unbounded proof of the bound or of M22's
+equivalence was made, so M22 stays waived.
 
 M68 runs ``mutant-test-top-gate``, which runs ``top_gate_blender_late``
 alone: a 1920x32 frame followed by frames cut after 2 to 10 pixels, so the

@@ -81,9 +81,15 @@ struct Fetch {
   bool still[2] = {false, false};
 };
 
+// the tracker's gains as the engine takes them
+struct FrameGain {
+  uint32_t gain = egb::kGainOne;
+  uint32_t init_line = 4095;
+};
+
 struct Frame {
   egb::Config cfg;
-  egb::Gain gain;
+  FrameGain gain;
   bool parity = false;
   bool cut = false;
   Packed snap;
@@ -193,7 +199,7 @@ class Bench {
  private:
   // stimulus
   egb::Config random_config(int frame, uint32_t width);
-  egb::Gain random_gain(uint32_t height);
+  FrameGain random_gain(uint32_t height);
   Fetch random_fetch(const egb::Config& cfg, const egb::PixelIn pix[2]);
   void coarse_order_case(const egb::Config& cfg, egb::PixModel& m);
   uint32_t pick_luma();
@@ -356,8 +362,8 @@ egb::Config Bench::random_config(int frame, uint32_t width) {
   return c;
 }
 
-egb::Gain Bench::random_gain(uint32_t height) {
-  egb::Gain g;
+FrameGain Bench::random_gain(uint32_t height) {
+  FrameGain g;
   uint32_t roll = rng_.below(10);
   auto any_gain = [&]() -> uint32_t {
     uint32_t kind = rng_.below(5);
@@ -373,7 +379,7 @@ egb::Gain Bench::random_gain(uint32_t height) {
     g.gain = any_gain();
   } else {
     g.gain = any_gain();
-    g.init_line = rng_.below(4) == 0 ? egb::kNoInitLine : rng_.below(height + 1);
+    g.init_line = rng_.below(4) == 0 ? 4095 : rng_.below(height + 1);
   }
   return g;
 }
@@ -718,11 +724,17 @@ void Bench::build() {
       pairs_.push_back(pc);
       fetches_.push_back(fetch);
 
+      // a line at or beyond the init line is initialized like a pixel with init
+      egb::PixelIn model_pix[2] = {pc.pix[0], pc.pix[1]};
+      if (pc.pix[0].line >= frame.gain.init_line) {
+        model_pix[0].init = true;
+        model_pix[1].init = true;
+      }
       egb::PairOut out =
-          pc.half ? egb::process_half_pair(frame.cfg, pc.pix[0], fetch.rec,
-                                           fetch.err, frame.gain)
-                  : egb::process_pair(frame.cfg, pc.pix, fetch.rec, fetch.err,
-                                      frame.gain);
+          pc.half ? egb::process_half_pair(frame.cfg, model_pix[0], fetch.rec,
+                                           fetch.err, pc.gain)
+                  : egb::process_pair(frame.cfg, model_pix, fetch.rec,
+                                      fetch.err, pc.gain);
       if (out.read_error) ++exp_read_errors_;
       cover_pair(frame, pc, out);
       const int produced = pc.half ? 1 : 2;
@@ -779,9 +791,9 @@ const char* Bench::bin_name(int bin) {
 
 void Bench::cover_pair(const Frame& frame, const PairCase& pc,
                        const egb::PairOut& out) {
-  const bool line_init = egb::init_for_line(frame.gain, pc.pix[0].line);
-  const bool init = pc.pix[0].init || pc.pix[1].init || pc.err ||
-                    pc.fetched.count == 0 || line_init;
+  const bool line_init = pc.pix[0].line >= frame.gain.init_line;
+  const bool init = pc.pix[0].init || pc.pix[1].init || line_init || pc.err ||
+                    pc.fetched.count == 0;
   if (pc.pix[0].init || pc.pix[1].init) ++cover_[kInitFlag];
   if (pc.err) ++cover_[kInitErr];
   if (pc.fetched.count == 0) ++cover_[kInitCount0];
@@ -789,10 +801,7 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
   if (pc.half) ++cover_[kHalfPair];
   if (pc.gain > egb::kGainOne) ++cover_[kGainAbove];
   if (pc.gain < egb::kGainOne) ++cover_[kGainBelow];
-  if (line_init && !pc.pix[0].init && !pc.pix[1].init && !pc.err &&
-      pc.fetched.count != 0) {
-    ++cover_[kInitLine];
-  }
+  if (line_init && !pc.pix[0].init && !pc.pix[1].init) ++cover_[kInitLine];
   ++cover_[frame.cfg.color ? kColorPair : kMonoPair];
   if (!init && pc.fetched.count < frame.cfg.fast_count &&
       egb::fast_rate(pc.fetched.count) > frame.cfg.alpha) {
@@ -1059,8 +1068,8 @@ void Bench::sample() {
         std::snprintf(text, sizeof text,
                       "frame %d: first pixel issued while the last sample of "
                       "frame %d (its final beat issued at cycle %" PRIu64
-                      ") has not reached the tracker; gain %04x and init "
-                      "line %u would be latched",
+                      ") has not reached the tracker; gain %04x, init line %u "
+                      "would be latched",
                       beat.frame, beat.frame - 1, last_final_issue_,
                       frames_[beat.frame - 1].gain.gain,
                       frames_[beat.frame - 1].gain.init_line);
