@@ -94,8 +94,9 @@ uint32_t TrackerModel::log2_fixed(uint32_t value) {
   static const std::array<uint32_t, kLogTable> table = [] {
     std::array<uint32_t, kLogTable> entries{};
     for (int i = 0; i < kLogTable; ++i) {
-      entries[i] = static_cast<uint32_t>(
-          std::lround(1024.0 * std::log2(1.0 + i / static_cast<double>(kLogTable))));
+      double fraction = static_cast<double>(i) / kLogTable;
+      entries[i] =
+          static_cast<uint32_t>(std::lround(1024.0 * std::log2(1.0 + fraction)));
     }
     return entries;
   }();
