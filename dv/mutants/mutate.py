@@ -7,6 +7,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import jobslots  # noqa: E402
+
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     ("and-or", "&&", "||"),
@@ -202,13 +205,16 @@ def run(table, build, units, jobs):
         status = "waived" if how.startswith("waived") else "equivalent"
         counts[status] += 1
         print(f"{row[0]} {row[1]} not simulated: {status}: {row[6]} -> {row[7]} ({how})", flush=True)
-    for test in sorted({row[8] for row in rows}):
-        passed, log = baseline(root, build, test)
-        if not passed:
-            print(f"unmutated design fails {test}, so no mutant can be judged:\n{log}")
-            return 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, root, build, row) for row in rows]
+    slots = jobslots.JobSlots(jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.width) as pool:
+        tests = sorted({row[8] for row in rows})
+        baselines = [pool.submit(slots.run, baseline, root, build, test) for test in tests]
+        for test, future in zip(tests, baselines):
+            passed, log = future.result()
+            if not passed:
+                print(f"unmutated design fails {test}, so no mutant can be judged:\n{log}")
+                return 1
+        futures = [pool.submit(slots.run, run_one, root, build, row) for row in rows]
         for future in futures:
             status, message = future.result()
             ident = message.split()[0]

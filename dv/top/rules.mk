@@ -85,8 +85,9 @@ NOISE_SCENE_FILES := $(TOP_SCENES)/noise_64x32.raw
 .PHONY: test-top test-stress accuracy top-scenes top-coverage top-seeds
 top-scenes: $(TOP_SCENE_FILES)
 
+# the masks of every case are kept for the SciPy comparison
 test-top: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
-	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
+	$(TOP_RUN) --mask-dump --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
 	  $(TOP_CASES)
 
 # both builds run even when the first fails, so every figure is printed
@@ -201,11 +202,10 @@ test-mask-model: $(TOP_BUILD)/mask_model_dump $(TOP_BUILD)/mask_check_test \
 	$(TOP_BUILD)/mask_shadow_cross $(TOP_BUILD)/shadow_cross.txt
 	$(TOP_BUILD)/mask_shadow_cross $(TOP_BUILD)/shadow_edges.txt
 
-test-mask-scipy: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+# the mask cases as test-top ran them
+test-mask-scipy: test-top
 	@test -n "$(MASK_CASES)" || { echo "no mask case"; exit 1; }
-	rm -f $(TOP_BUILD)/mask_logs/*.mask
-	$(TOP_RUN) --mask-dump --harness $(TOP_BUILD)/sim/Vegb_top \
-	  --logs $(TOP_BUILD)/mask_logs $(MASK_CASES)
-	python3 dv/top/mask_scipy.py --known dv/top/KNOWN_FAILING $(TOP_BUILD)/mask_logs/*.mask
+	python3 dv/top/mask_scipy.py --known dv/top/KNOWN_FAILING \
+	  $(patsubst dv/tests/cases/%.case,$(TOP_BUILD)/logs/%.mask,$(MASK_CASES))
 
 TEST_TARGETS += test-mask-model test-mask-scipy
