@@ -7,6 +7,7 @@
 #include <fstream>
 #include <random>
 #include <sstream>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -18,7 +19,7 @@ using egb::DenoiseConfig;
 using egb::DenoiseFrame;
 using egb::Result;
 
-constexpr int kCharsPerPixel = 28;
+constexpr int kStimulusChars = 22;
 
 struct Frame {
   DenoiseConfig cfg;
@@ -27,8 +28,6 @@ struct Frame {
   std::vector<Result> results;
   std::vector<uint8_t> near;
   std::vector<uint8_t> classes;
-  std::vector<uint32_t> given;  // expected Y and C of a file that is rechecked
-  long given_sent = 0;
 };
 
 struct Coverage {
@@ -404,9 +403,22 @@ bool write_frames(const char* path, const std::vector<Frame>& frames, Coverage& 
 }
 
 unsigned hex(const std::string& text, size_t from, int digits) {
-  return static_cast<unsigned>(std::stoul(text.substr(from, digits), nullptr, 16));
+  unsigned value = 0;
+  for (int i = 0; i < digits; i++) {
+    const char c = text[from + i];
+    value <<= 4;
+    if (c >= '0' && c <= '9') {
+      value |= c - '0';
+    } else if (c >= 'a' && c <= 'f') {
+      value |= c - 'a' + 10;
+    } else {
+      throw std::runtime_error("bad hex digit");
+    }
+  }
+  return value;
 }
 
+// a stimulus file holds the columns of the testbench's file without the expected video
 bool read_frames(const char* path, std::vector<Frame>& frames) {
   std::ifstream in(path);
   if (!in) {
@@ -414,47 +426,58 @@ bool read_frames(const char* path, std::vector<Frame>& frames) {
     return false;
   }
   std::string line;
-  while (std::getline(in, line)) {
-    if (line.empty()) continue;
-    std::istringstream header(line);
-    std::string tag;
-    Frame frame;
-    int color = 0;
-    header >> tag >> frame.cfg.width >> frame.cfg.height >> color >> frame.cfg.strength >>
-        frame.result_cut >> frame.mask_cut >> frame.given_sent;
-    if (tag != "frame" || header.fail()) {
-      std::fprintf(stderr, "bad frame header: %s\n", line.c_str());
-      return false;
-    }
-    frame.cfg.color = color;
-    frame_positions(frame, frames.size() & 1);
-    frame.given.resize(total(frame));
-    for (uint32_t y = 0; y < frame.cfg.height; y++) {
-      if (!std::getline(in, line) ||
-          line.size() != static_cast<size_t>(frame.cfg.width) * kCharsPerPixel) {
-        std::fprintf(stderr, "bad row %u of frame %zu\n", y, frames.size());
+  try {
+    while (std::getline(in, line)) {
+      if (line.empty()) continue;
+      std::istringstream header(line);
+      std::string tag;
+      Frame frame;
+      int color = 0;
+      std::string rest;
+      header >> tag >> frame.cfg.width >> frame.cfg.height >> color >> frame.cfg.strength >>
+          frame.result_cut >> frame.mask_cut;
+      const long width = frame.cfg.width;
+      const bool complete = frame.result_cut == -1 && frame.mask_cut == -1;
+      const bool cut = frame.result_cut >= 0 && frame.result_cut < width * frame.cfg.height &&
+                       frame.mask_cut >= 0 &&
+                       frame.mask_cut <= std::max(0L, frame.result_cut - width - 1);
+      if (tag != "frame" || header.fail() || (header >> rest) || width < 4 || width % 2 ||
+          frame.cfg.height < 4 || color < 0 || color > 1 || frame.cfg.strength > 15 ||
+          !(complete || cut)) {
+        std::fprintf(stderr, "bad frame header: %s\n", line.c_str());
         return false;
       }
-      for (uint32_t x = 0; x < frame.cfg.width; x++) {
-        const size_t from = static_cast<size_t>(x) * kCharsPerPixel;
-        const size_t n = static_cast<size_t>(y) * frame.cfg.width + x;
-        Result& r = frame.results[n];
-        const unsigned flags = hex(line, from, 1);
-        r.pad = flags & 1;
-        r.matched = (flags >> 1) & 1;
-        frame.near[n] = (flags >> 2) & 1;
-        r.confidence = hex(line, from + 1, 2);
-        r.luma = hex(line, from + 3, 3);
-        r.chroma = hex(line, from + 6, 3);
-        r.mu_match = hex(line, from + 9, 3);
-        r.mu_rank0 = hex(line, from + 12, 3);
-        r.cmu_cb = hex(line, from + 15, 3);
-        r.cmu_cr = hex(line, from + 18, 3);
-        frame.classes[n] = static_cast<uint8_t>(hex(line, from + 21, 1));
-        frame.given[n] = (hex(line, from + 22, 3) << 10) | hex(line, from + 25, 3);
+      frame.cfg.color = color;
+      frame_positions(frame, frames.size() & 1);
+      for (uint32_t y = 0; y < frame.cfg.height; y++) {
+        if (!std::getline(in, line) ||
+            line.size() != static_cast<size_t>(frame.cfg.width) * kStimulusChars) {
+          std::fprintf(stderr, "bad row %u of frame %zu\n", y, frames.size());
+          return false;
+        }
+        for (uint32_t x = 0; x < frame.cfg.width; x++) {
+          const size_t from = static_cast<size_t>(x) * kStimulusChars;
+          const size_t n = static_cast<size_t>(y) * frame.cfg.width + x;
+          Result& r = frame.results[n];
+          const unsigned flags = hex(line, from, 1);
+          r.pad = flags & 1;
+          r.matched = (flags >> 1) & 1;
+          frame.near[n] = (flags >> 2) & 1;
+          r.confidence = hex(line, from + 1, 2);
+          r.luma = hex(line, from + 3, 3);
+          r.chroma = hex(line, from + 6, 3);
+          r.mu_match = hex(line, from + 9, 3);
+          r.mu_rank0 = hex(line, from + 12, 3);
+          r.cmu_cb = hex(line, from + 15, 3);
+          r.cmu_cr = hex(line, from + 18, 3);
+          frame.classes[n] = static_cast<uint8_t>(hex(line, from + 21, 1));
+        }
       }
+      frames.push_back(std::move(frame));
     }
-    frames.push_back(std::move(frame));
+  } catch (const std::exception& e) {
+    std::fprintf(stderr, "%s in %s\n", e.what(), path);
+    return false;
   }
   return !frames.empty();
 }
@@ -487,8 +510,8 @@ bool covered(const Coverage& c, bool cuts) {
 
 int usage() {
   std::fprintf(stderr,
-               "usage: denoise_model_stim --out FILE --seed N (--widths A,B --heights A,B "
-               "--repeat N --cuts N [--edges] [--line-end-cuts] | --recheck FILE)\n");
+               "usage: denoise_model_stim --out FILE (--seed N --widths A,B --heights A,B "
+               "--repeat N --cuts N [--edges] [--line-end-cuts] | --stimulus FILE)\n");
   return 2;
 }
 
@@ -496,7 +519,7 @@ int usage() {
 
 int main(int argc, char** argv) {
   const char* out = nullptr;
-  const char* recheck = nullptr;
+  const char* stimulus = nullptr;
   std::vector<int> widths{64};
   std::vector<int> heights{32};
   int repeat = 1;
@@ -508,8 +531,8 @@ int main(int argc, char** argv) {
     const bool more = i + 1 < argc;
     if (!std::strcmp(argv[i], "--out") && more) {
       out = argv[++i];
-    } else if (!std::strcmp(argv[i], "--recheck") && more) {
-      recheck = argv[++i];
+    } else if (!std::strcmp(argv[i], "--stimulus") && more) {
+      stimulus = argv[++i];
     } else if (!std::strcmp(argv[i], "--seed") && more) {
       seed = static_cast<uint32_t>(std::strtoul(argv[++i], nullptr, 0));
     } else if (!std::strcmp(argv[i], "--widths") && more) {
@@ -533,38 +556,14 @@ int main(int argc, char** argv) {
   std::vector<Frame> frames;
   Coverage cover;
 
-  if (recheck) {
-    // the expected video of another reference against this model
-    if (!read_frames(recheck, frames)) return 2;
-    long differ = 0;
-    for (size_t f = 0; f < frames.size(); f++) {
-      const DenoiseFrame video = expected(frames[f]);
-      if (!video.error.empty()) {
-        std::fprintf(stderr, "frame %zu: %s\n", f, video.error.c_str());
-        return 2;
-      }
-      if (static_cast<long>(video.beats.size()) != frames[f].given_sent) {
-        std::fprintf(stderr, "%s frame %zu: file sends %ld beats, model %zu\n", recheck, f,
-                     frames[f].given_sent, video.beats.size());
-        differ++;
-      }
-      for (size_t n = 0; n < video.beats.size() && n < frames[f].given.size(); n++) {
-        const uint32_t mine = (video.beats[n].luma << 10) | video.beats[n].chroma;
-        if (mine == frames[f].given[n]) continue;
-        if (differ++ < 10) {
-          std::fprintf(stderr, "%s frame %zu pixel %zu: file Y %u C %u, model Y %u C %u\n",
-                       recheck, f, n, frames[f].given[n] >> 10, frames[f].given[n] & 1023,
-                       video.beats[n].luma, video.beats[n].chroma);
-        }
-      }
-    }
-    if (!write_frames(out, frames, cover)) return 2;
-    print_coverage(recheck, cover);
+  if (stimulus) {
+    if (!read_frames(stimulus, frames)) return 2;
+    if (!write_frames(out, frames, cover)) return 1;
+    print_coverage(stimulus, cover);
     if (cover.claims_broken) {
       std::fprintf(stderr, "outputs that Special pixels and settings states were missed\n");
       return 1;
     }
-    std::printf("%ld beats where the file's expected video differs from the model\n", differ);
     return 0;
   }
 

@@ -7,9 +7,9 @@ include dv/mutants/video.mk
 .PHONY: mutant-test-shadow
 mutant-test-shadow: test-shadow test-shadow-model
 
-# the denoise blender's rows run its reference sets and its model sets
+# the denoise blender's rows run the stimulus script's sets and the model's sets
 .PHONY: mutant-test-denoise
-mutant-test-denoise: test-denoise test-denoise-model
+mutant-test-denoise: test-denoise
 
 # the rows of the chain's forks, the snapshot gate, the output stage and the
 # output port run three top-level cases, each of which every such row that is

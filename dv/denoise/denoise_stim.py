@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Engine results, clean classes and the denoised output, by the rules of the specification."""
+"""Engine results, clean classes and cut points for the denoise blender's testbench.
+
+The file holds stimulus alone. The blender model's program adds the expected video.
+"""
 
 import argparse
 import sys
@@ -9,136 +12,6 @@ import numpy as np
 VOID_LUMA = 64
 VOID_CHROMA = 512
 CLASS_BG, CLASS_FG, CLASS_SHADOW = 0, 1, 2
-TAPS = np.array([[1, 1, 2, 1, 1],
-                 [1, 2, 4, 2, 1],
-                 [2, 4, 8, 4, 2],
-                 [1, 2, 4, 2, 1],
-                 [1, 1, 2, 1, 1]], dtype=np.int64)
-
-
-def rne_ratio(num, den):
-    quotient, remainder = divmod(num, den)
-    if 2 * remainder > den or (2 * remainder == den and quotient % 2 == 1):
-        quotient += 1
-    return quotient
-
-
-STRENGTH = [rne_ratio(256 * s, 15) for s in range(16)]
-RECIP = [rne_ratio(1 << 22, n) if 8 <= n <= 52 else 0 for n in range(64)]
-FEATHER = [rne_ratio(256 * q, 12) for q in range(13)]
-
-
-def rne(value, shift):
-    """Round half to even of integer arrays narrowed by shift bits."""
-    value = np.asarray(value, dtype=np.int64)
-    quotient = value >> shift
-    rest = value - (quotient << shift)
-    half = 1 << (shift - 1)
-    up = (rest > half) | ((rest == half) & ((quotient & 1) == 1))
-    return quotient + up
-
-
-def shifted(values, dy, dx, fill):
-    """values[y + dy, x + dx], fill outside the frame."""
-    height, width = values.shape
-    out = np.full_like(values, fill)
-    ys = slice(max(0, -dy), min(height, height - dy))
-    xs = slice(max(0, -dx), min(width, width - dx))
-    yt = slice(max(0, dy), min(height, height + dy))
-    xt = slice(max(0, dx), min(width, width + dx))
-    out[ys, xs] = values[yt, xt]
-    return out
-
-
-def sigma_filter(values, pad, thresh, columns):
-    total = np.zeros_like(values)
-    taps = np.zeros_like(values)
-    for j in range(-2, 3):
-        for i in columns:
-            neighbour = shifted(values, j, i, 0)
-            outside = shifted(pad.astype(np.int64), j, i, 1).astype(bool)
-            take = ~outside & (np.abs(neighbour - values) <= thresh)
-            weight = TAPS[j + 2, i + 2]
-            total += np.where(take, weight * neighbour, 0)
-            taps += np.where(take, weight, 0)
-    recip = np.array(RECIP, dtype=np.int64)[np.clip(taps, 0, 63)]
-    return rne(total * recip, 20)
-
-
-def denoise(frame):
-    """Expected Y and C of every pixel of the complete frame."""
-    pad = frame["pad"]
-    luma = frame["luma"].astype(np.int64)
-    chroma = frame["chroma"].astype(np.int64)
-    matched = frame["matched"]
-    near = frame["near"]
-    conf = frame["conf"].astype(np.int64)
-    height, width = pad.shape
-    strength = STRENGTH[frame["strength"]]
-    thresh = 2 * frame["strength"]
-    odd = (np.arange(width) & 1).astype(bool)[np.newaxis, :]
-
-    # background candidate, near the rank-0 mean its mean with full trust
-    trust = np.where(near, 256, np.where(matched, np.minimum(2 * conf, 256), 0))
-    target = np.where(near, frame["rank0"], frame["mu"]).astype(np.int64)
-    elig = ~pad & (matched | near)
-    weight = strength * trust
-    b_luma = np.minimum(rne((luma << 2) * (65536 - weight) + weight * target, 18), 1023)
-    partner = trust.reshape(height, width // 2, 2)
-    trust_min = np.repeat(partner.min(axis=2), 2, axis=1)
-    chroma_weight = strength * trust_min if frame["color"] else np.zeros_like(trust_min)
-    mean = np.where(odd, frame["cr"], frame["cb"]).astype(np.int64)
-    b_chroma = np.minimum(rne((chroma << 2) * (65536 - chroma_weight) + chroma_weight * mean, 18),
-                          1023)
-
-    # spatial candidate
-    filt_luma = sigma_filter(luma, pad, thresh, range(-2, 3))
-    f_luma = rne((luma << 2) * (256 - strength) + strength * filt_luma, 10)
-    if frame["color"]:
-        filt_chroma = sigma_filter(chroma, pad, thresh, (-2, 0, 2))
-        f_chroma = rne((chroma << 2) * (256 - strength) + strength * filt_chroma, 10)
-    else:
-        f_chroma = chroma.copy()
-
-    # feather count of each pair, outside counts as background
-    background = (frame["cls"] == CLASS_BG).astype(np.int64)
-    count = np.zeros_like(background)
-    for j in (-1, 0, 1):
-        for i in (-1, 0, 1, 2):
-            count += shifted(background, j, i, 1)
-    pair_count = np.repeat(count[:, 0::2], 2, axis=1)
-    feather = np.array(FEATHER, dtype=np.int64)[pair_count]
-
-    luma_bg = (frame["cls"] == CLASS_BG) & elig
-    pair_bg = luma_bg.reshape(height, width // 2, 2).all(axis=2)
-    chroma_bg = np.repeat(pair_bg, 2, axis=1)
-    out_luma = np.where(luma_bg, rne(f_luma * (256 - feather) + b_luma * feather, 8), f_luma)
-    out_chroma = np.where(chroma_bg, rne(f_chroma * (256 - feather) + b_chroma * feather, 8),
-                          f_chroma)
-    out_luma = np.where(pad, VOID_LUMA, out_luma)
-    out_chroma = np.where(pad, VOID_CHROMA, out_chroma)
-    assert out_luma.min() >= 0 and out_luma.max() <= 1023
-    assert out_chroma.min() >= 0 and out_chroma.max() <= 1023
-    return out_luma, out_chroma
-
-
-def combined_pixels(width, height, mask_cut):
-    """Pixels of the pairs combined before a class marker that follows mask_cut classes.
-
-    The pair whose odd pixel is n is combined once class n + W + 1 has been taken.
-    """
-    if mask_cut < 0:
-        return width * height
-    last_odd = mask_cut - width - 2
-    return 2 * max(0, (last_odd + 1) // 2)
-
-
-def sent_pixels(width, height, mask_cut):
-    """Beats sent of a frame, the completion of an open line included."""
-    pixels = combined_pixels(width, height, mask_cut)
-    if pixels % width:
-        pixels += width - pixels % width
-    return pixels
 
 
 def random_frame(rng, width, height, color, strength):
@@ -151,7 +24,8 @@ def random_frame(rng, width, height, color, strength):
     noise = rng.normal(0, float(rng.choice([1.5, 4, 12])), size=mean.shape)
     luma = np.clip(np.round(mean + noise), 0, 1023).astype(np.int64)
     mu = np.clip(mean * 4 + rng.integers(-6, 7, size=mean.shape), 0, 4095)
-    # now and then a mean at the top of the range, to reach the saturation
+
+    # a mean at the top of the range now and then, for the clamp of the background candidate
     top = rng.random(mean.shape) < 0.01
     mu = np.where(top, 4095 - rng.integers(0, 3, size=mean.shape), mu)
     luma = np.where(top, 1023, luma)
@@ -170,7 +44,7 @@ def random_frame(rng, width, height, color, strength):
     cb = np.repeat(pair_cb, 2, axis=1)
     cr = np.repeat(pair_cr, 2, axis=1)
 
-    # objects: foreground and shadow blobs with luma of their own
+    # foreground and shadow blobs with luma of their own
     cls = np.zeros((height, width), dtype=np.int64)
     matched = rng.random(mean.shape) < 0.85
     for _ in range(int(rng.integers(2, 8))):
@@ -180,12 +54,13 @@ def random_frame(rng, width, height, color, strength):
         kind = CLASS_FG if rng.random() < 0.6 else CLASS_SHADOW
         cls[region] = kind
         if kind == CLASS_FG:
-            luma[region] = np.clip(int(rng.integers(0, 1024)) + rng.integers(-8, 9, size=luma[region].shape),
-                                   0, 1023)
+            luma[region] = np.clip(int(rng.integers(0, 1024))
+                                   + rng.integers(-8, 9, size=luma[region].shape), 0, 1023)
         else:
             luma[region] = np.clip(np.round(luma[region] * rng.uniform(0.4, 0.9)), 0, 1023)
         matched[region] = rng.random(matched[region].shape) < 0.2
-    # thin straps that the opening would remove: background class, matched to nothing
+
+    # thin straps that the opening would remove, background class and matched to nothing
     for _ in range(int(rng.integers(0, 3))):
         x = int(rng.integers(0, width - 4))
         luma[:, x:x + 4] = np.clip(800 + rng.integers(-5, 6, size=(height, 4)), 0, 1023)
@@ -196,6 +71,7 @@ def random_frame(rng, width, height, color, strength):
     conf = np.where(rng.random(mean.shape) < 0.6, rng.integers(128, 256, size=mean.shape),
                     rng.integers(0, 256, size=mean.shape))
     conf = np.where(matched, conf, 0)
+
     # a match in slot 1 or 2 has a mean of its own, slot 0 and no match give the rank-0 mean
     other_slot = matched & (rng.random(mean.shape) < 0.4)
     rank0 = np.where(other_slot, np.clip(mu + rng.integers(-400, 401, size=mean.shape), 0, 4095),
@@ -224,25 +100,17 @@ def random_frame(rng, width, height, color, strength):
 
 def write_frame(out, frame, result_cut, mask_cut):
     width, height = frame["width"], frame["height"]
-    out_luma, out_chroma = denoise(frame)
-    sent = sent_pixels(width, height, mask_cut)
-    complete = combined_pixels(width, height, mask_cut)
-    flat_luma = out_luma.reshape(-1).copy()
-    flat_chroma = out_chroma.reshape(-1).copy()
-    flat_luma[complete:sent] = VOID_LUMA
-    flat_chroma[complete:sent] = VOID_CHROMA
-    out.write("frame {} {} {} {} {} {} {}\n".format(width, height, frame["color"],
-                                                    frame["strength"], result_cut, mask_cut, sent))
+    out.write("frame {} {} {} {} {} {}\n".format(width, height, frame["color"],
+                                                 frame["strength"], result_cut, mask_cut))
     flags = (frame["pad"].astype(int) | (frame["matched"].astype(int) << 1)
              | (frame["near"].astype(int) << 2))
     for y in range(height):
         row = []
         for x in range(width):
-            n = y * width + x
-            row.append("{:x}{:02x}{:03x}{:03x}{:03x}{:03x}{:03x}{:03x}{:x}{:03x}{:03x}".format(
+            row.append("{:x}{:02x}{:03x}{:03x}{:03x}{:03x}{:03x}{:03x}{:x}".format(
                 flags[y, x], frame["conf"][y, x], frame["luma"][y, x], frame["chroma"][y, x],
                 frame["mu"][y, x], frame["rank0"][y, x], frame["cb"][y, x], frame["cr"][y, x],
-                frame["cls"][y, x], flat_luma[n], flat_chroma[n]))
+                frame["cls"][y, x]))
         out.write("".join(row) + "\n")
 
 
@@ -277,19 +145,24 @@ def write_edge_cases(out, rng):
     complete frame, and runs of cut frames back to back."""
     for width, height in ((64, 32), (130, 33)):
         cases = [(0, 0), (5 * width, 0)]
+
         # results cut before the first candidate, or at it, and no class
         cases += [(1, 0), (width + 23, 0), (2 * width + 2, 0), (2 * width + 3, 0)]
+
+        # the pair with odd pixel n is combined once class n + W + 1 has been taken
         for line in (3, 7):
             for combined in (line * width, line * width + 2 * (width // 4), line * width + width - 2):
                 mask_cut = combined + width + 2
                 cases.append((mask_cut + width + 1 + int(rng.integers(0, 3 * width)), mask_cut))
         cases.append((width * height - 1, width * height - width - 2))
+
         for number, (result_cut, mask_cut) in enumerate(cases):
             strength = (0, 7, 15)[number % 3]
             frame = random_frame(rng, width, height, number % 2, strength)
             write_frame(out, frame, result_cut, mask_cut)
             frame = random_frame(rng, width, height, (number + 1) % 2, 15 - strength)
             write_frame(out, frame, -1, -1)
+
         # cut frames back to back, the first ending in an open line, the others without a class
         mask_cut = 4 * width + width // 2 + 2
         runs = [[(mask_cut + width + 31, mask_cut), (width + 23, 0), (1, 0), (2 * width + 3, 0)],
@@ -319,6 +192,7 @@ def main():
         with open(args.out, "w", encoding="ascii") as out:
             write_edge_cases(out, rng)
         return 0
+
     if args.runs:
         with open(args.out, "w", encoding="ascii") as out:
             number = 0
@@ -329,6 +203,7 @@ def main():
                     write_frame(out, random_frame(rng, width, height, number % 2, strength), -1, -1)
                     number += 1
         return 0
+
     widths = [int(v) for v in args.widths.split(",")]
     heights = [int(v) for v in args.heights.split(",")]
     strengths = [int(v) for v in args.strengths.split(",")]
