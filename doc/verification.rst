@@ -60,25 +60,17 @@ Models
    * - denoise blender model (``dv/top/model/egb_denoise_model.cpp``)
      - the output video of one frame from its engine results, ``near_rank0``
        flags, clean classes and settings, written from `Denoise blender` by
-       an engineer who read neither the RTL nor the designer's reference:
-       trust and target by ``near_rank0`` and ``matched``, background
-       candidate with its clamp, 5x5 sigma filter with its
+       an engineer who read neither the RTL nor the blender designer's own
+       computation: trust and target by ``near_rank0`` and ``matched``,
+       background candidate with its clamp, 5x5 sigma filter with its
        tables, feather count, padding, mono, strength 0 to 15, the pairs
        combined before a class marker and the completion of an open line. It
        stops on a filtered value outside the values that took part. Beside
        it, the same blend without rounding on the double-precision model's
        results, and ``near_rank0`` from a fetched record and gain, which
        ``noise-model`` and ``strap-model`` compare on every pixel with the
-       engine model's result. It gives
-       the expected video of ``test-denoise-model`` and agrees with the
-       designer's reference on every beat of that reference's sets
-   * - denoise reference (``dv/denoise/denoise_ref.py``)
-     - a NumPy computation of the denoise blender's background and spatial
-       candidates, feather weights, blend and cut-frame output from the rules
-       of `Denoise blender`, used by the blender's own testbench. It was
-       written by the blender's designer, so a misreading of the
-       specification shared by both would pass. The block model, written by
-       a verifier, is the independent check at the top (``test-top``).
+       engine model's result. It gives the expected video and the number
+       of beats of every frame of ``test-denoise``
    * - morphology reference (``dv/morph/morph_ref.py``)
      - SciPy's binary opening and closing on ``fg`` and not ``shadow``, and
        the class rule of `Mask morphology`
@@ -162,47 +154,45 @@ Testbenches
        drain and blanking bounds
    * - ``test-denoise``
      - denoise blender
-     - random results and clean classes with padding, straps, foreground
-       and shadow blobs, pixels near the rank-0 mean that matched slot 1 or
-       2 with a mean of their own, widths 64, 130 and 3840, heights 32 and 33,
-       strength 0, 7 and 15, mono and color, random valid and ready on both
-       inputs and on the port, classes held back only by the results they
-       depend on, cut frames whose output ends at the start, middle and end
-       of a line or before the first pixel, runs of cut frames back to back
-       whose results stop before the first candidate and that have no class,
-       back-to-back frames, one ``denoise_fc_eof`` per frame, a check in
-       every clock that a started line goes on at one pixel per clock, the
-       ``denoise_gate_start`` pulse checked in every clock against the
-       frame's first result beat (``sof`` or a cut marker with no pixel),
-       and the `Denoise blender` figures of Drain and blanking measured
-       between takes on runs of complete frames at widths 64, 130 and 3840
-       (heights 32, 33 and 128) with every input and the port always
-       ready: last result to the next frame's first result (2W + 32), last
-       class to the clock the next frame's first class can be taken
-       (W + 32), and last class to the ``eof`` beat with the previous
-       frame's output finished (2W + 64). A run fails when a figure is
-       exceeded or when it measured none. The largest values seen are
-       2W + 19, W + 5 and 2W + 21
-   * - ``test-denoise-model``
-     - denoise blender
-     - the designer's testbench with expected video from the denoise blender
-       model: random results and classes at widths 64, 66, 130 and 3840,
+     - expected video and beat counts from the denoise blender model on two
+       kinds of stimulus. The stimulus script (``dv/denoise/denoise_stim.py``)
+       draws random results and clean classes with padding, straps,
+       foreground and shadow blobs, pixels near the rank-0 mean that matched
+       slot 1 or 2 with a mean of their own, widths 64, 130 and 3840, heights
+       32 and 33, strength 0, 7 and 15, mono and color, cut frames whose
+       output ends at the start, middle and end of a line or before the first
+       pixel, and runs of cut frames back to back whose results stop before
+       the first candidate and that have no class. The model's own generator
+       draws random results and classes at widths 64, 66, 130 and 3840,
        heights 32 and 33, padding, initialized pairs, confidence 127 and 128,
        targets 0 and 4095, pixels within five deviations of slot 0 that
        matched nothing or matched another mean with confidence below 128,
-       matched pixels outside them, 51 cut frames (marker before the first pixel,
-       classes one short of and just enough for a pair, the latest cut
+       matched pixels outside them, 51 cut frames (marker before the first
+       pixel, classes one short of and just enough for a pair, the latest cut
        allowed, the class marker on a line end and one pixel to either side
-       of it), a set with
-       every strength whose luma and chroma steps are exactly TH and TH + 1,
-       which fails when a kind of pixel or a feather count has none, and the
-       designer's sets with their expected video replaced by the model's.
-       The generator also fails when a pixel misses an output that the
-       specification states outright (strength 0, mono chroma, a trusted
-       background pixel at strength 15 with q = 12). Six faults planted in
-       a copy of the model were each caught, among them the target left at
+       of it), and a set with every strength whose luma and chroma steps are
+       exactly TH and TH + 1, which fails when a kind of pixel or a feather
+       count has none. The model's program fails on any set when a pixel
+       misses an output that the specification states outright (strength 0,
+       mono chroma, a trusted background pixel at strength 15 with q = 12).
+       The runs drive random valid and ready on both inputs and on the port,
+       hold classes back only by the results they depend on, and check
+       back-to-back frames, one ``denoise_fc_eof`` per frame, in every clock
+       that a started line goes on at one pixel per clock, and the
+       ``denoise_gate_start`` pulse in every clock against the frame's first
+       result beat (``sof`` or a cut marker with no pixel). The `Denoise
+       blender` figures of Drain and blanking are measured between takes on
+       runs of complete frames at widths 64, 130 and 3840 (heights 32, 33 and
+       128) with every input and the port always ready: last result to the
+       next frame's first result (2W + 32), last class to the clock the next
+       frame's first class can be taken (W + 32), and last class to the
+       ``eof`` beat with the previous frame's output finished (2W + 64). A
+       run fails when a figure is exceeded or when it measured none. The
+       largest values seen are 2W + 19, W + 5 and 2W + 21. Six faults planted
+       in a copy of the model were each caught, among them the target left at
        ``mu_match`` and the trust by confidence kept for a matched pixel near
-       the rank-0 mean
+       the rank-0 mean. ``test-denoise-model`` is another name for this
+       target
    * - ``test-stats-gate``
      - snapshot gate
      - the gate alone against the testbench's own model of the hold rule on
