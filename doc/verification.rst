@@ -916,6 +916,13 @@ M28 and M32 fail all three cases and M25 fails one of them, as seen in a run of
 the three rows on their own. M31 is proved equivalent on the output stage that
 serves bypass frames alone (``mutant-equiv-m31``).
 
+The denoise blender's rows (M56 to M59) run ``mutant-test-denoise``, which is
+``test-denoise``. In a run of the four rows on their own each failed all 22
+runs. M56 and M59 failed on the expected video, M58 on the assertion of the
+blender's checker that a pair meets the candidates of its own position, and
+M57 on that assertion in 16 runs and on the testbench's progress watchdog in
+the other 6.
+
 A row that ``dv/mutants/resolved.tsv`` gives as proved equivalent (M19, M27,
 M29, M31, M42) or as waived (M22) is not simulated. Its status comes from its
 proof, which is a prerequisite of ``make mutants`` and fails the run when it
