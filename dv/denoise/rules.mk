@@ -34,14 +34,18 @@ $(DENOISE_MODEL_STIM): $(DENOISE_MODEL_SOURCES) $(DENOISE_MODEL_HEADERS)
 	mkdir -p $(DENOISE_BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/top/model -o $@ $(DENOISE_MODEL_SOURCES)
 
+# every file is written under another name and renamed when complete, so that a generator that
+# stops part way leaves nothing that a later make takes as up to date
+
 # results and classes from the stimulus script, name: seed, widths, heights, repeats, cut frames
 DENOISE_SETS := small:1:64,130:32,33:3:4 mixed:2:64,130:32,33:3:8 wide:3:3840:32,33:1:2
 
 define DENOISE_SET
 $(DENOISE_BUILD)/$(word 1,$(1)).stim: dv/denoise/denoise_stim.py
 	mkdir -p $(DENOISE_BUILD)
-	$(DENOISE_PYTHON) dv/denoise/denoise_stim.py --out $$@ --seed $(word 2,$(1)) --widths $(word 3,$(1)) \
-	  --heights $(word 4,$(1)) --repeat $(word 5,$(1)) --cuts $(word 6,$(1))
+	$(DENOISE_PYTHON) dv/denoise/denoise_stim.py --out $$@.part --seed $(word 2,$(1)) \
+	  --widths $(word 3,$(1)) --heights $(word 4,$(1)) --repeat $(word 5,$(1)) --cuts $(word 6,$(1))
+	mv $$@.part $$@
 endef
 
 $(foreach set,$(DENOISE_SETS),$(eval $(call DENOISE_SET,$(subst :, ,$(set)))))
@@ -51,14 +55,17 @@ DENOISE_TIMING_RUNS := 3840:32:2,3840:33:1,3840:128:1,130:33:3,64:32:3
 
 $(DENOISE_BUILD)/timing.stim: dv/denoise/denoise_stim.py
 	mkdir -p $(DENOISE_BUILD)
-	$(DENOISE_PYTHON) dv/denoise/denoise_stim.py --out $@ --seed 4 --runs $(DENOISE_TIMING_RUNS)
+	$(DENOISE_PYTHON) dv/denoise/denoise_stim.py --out $@.part --seed 4 --runs $(DENOISE_TIMING_RUNS)
+	mv $@.part $@
 
 $(DENOISE_BUILD)/edges.stim: dv/denoise/denoise_stim.py
 	mkdir -p $(DENOISE_BUILD)
-	$(DENOISE_PYTHON) dv/denoise/denoise_stim.py --out $@ --seed 7 --edges
+	$(DENOISE_PYTHON) dv/denoise/denoise_stim.py --out $@.part --seed 7 --edges
+	mv $@.part $@
 
 $(DENOISE_BUILD)/%.txt: $(DENOISE_BUILD)/%.stim $(DENOISE_MODEL_STIM)
-	$(DENOISE_MODEL_STIM) --out $@ --stimulus $<
+	$(DENOISE_MODEL_STIM) --out $@.part --stimulus $<
+	mv $@.part $@
 
 # the model program's own sets with their expected video, name: seed, widths, heights, repeats,
 # cut frames
@@ -67,21 +74,24 @@ DENOISE_MODEL_SETS := mrand:11:64,66,130:32,33:3:8 mcuts:12:64,130:32,33:1:24 \
 
 define DENOISE_MODEL_SET
 $(DENOISE_BUILD)/$(word 1,$(1)).txt: $(DENOISE_MODEL_STIM)
-	$(DENOISE_MODEL_STIM) --out $$@ --seed $(word 2,$(1)) --widths $(word 3,$(1)) \
+	$(DENOISE_MODEL_STIM) --out $$@.part --seed $(word 2,$(1)) --widths $(word 3,$(1)) \
 	  --heights $(word 4,$(1)) --repeat $(word 5,$(1)) --cuts $(word 6,$(1))
+	mv $$@.part $$@
 endef
 
 $(foreach set,$(DENOISE_MODEL_SETS),$(eval $(call DENOISE_MODEL_SET,$(subst :, ,$(set)))))
 
 # every strength, values exactly TH and TH + 1 from their neighbours, every feather count
 $(DENOISE_BUILD)/medges.txt: $(DENOISE_MODEL_STIM)
-	$(DENOISE_MODEL_STIM) --out $@ --seed 17 --widths 64,66,130 --heights 32,33 --repeat 6 \
+	$(DENOISE_MODEL_STIM) --out $@.part --seed 17 --widths 64,66,130 --heights 32,33 --repeat 6 \
 	  --cuts 8 --edges
+	mv $@.part $@
 
 # every cut frame's class marker right after the last class of a line
 $(DENOISE_BUILD)/mlineend.txt: $(DENOISE_MODEL_STIM)
-	$(DENOISE_MODEL_STIM) --out $@ --seed 18 --widths 64,130 --heights 32,33 --repeat 1 \
+	$(DENOISE_MODEL_STIM) --out $@.part --seed 18 --widths 64,130 --heights 32,33 --repeat 1 \
 	  --cuts 8 --line-end-cuts
+	mv $@.part $@
 
 DENOISE_FILES := small mixed wide timing edges medges mlineend \
   $(foreach set,$(DENOISE_MODEL_SETS),$(word 1,$(subst :, ,$(set))))
