@@ -921,7 +921,10 @@ The denoise blender's rows (M56 to M59) run ``mutant-test-denoise``, which is
 runs. M56 and M59 failed on the expected video, M58 on the assertion of the
 blender's checker that a pair meets the candidates of its own position, and
 M57 on that assertion in 16 runs and on the testbench's progress watchdog in
-the other 6.
+the other 6. With the harness built without the checker (``make test-denoise
+DENOISE_CHECKER=`` on a copy with the fault) both rows still failed all 22
+runs, M58 on the expected video and M57 on the expected video in 14 runs and
+on the watchdog in 8.
 
 A row that ``dv/mutants/resolved.tsv`` gives as proved equivalent (M19, M27,
 M29, M31, M42) or as waived (M22) is not simulated. Its status comes from its
