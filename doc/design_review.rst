@@ -112,7 +112,7 @@ that test is not yet written or does not yet pass.
      - low
      - Rank-0 mean as the target (see also N1).
      - ``make noise-top`` (-17.1 dB luma, -17.6 dB chroma at the top against
-       -18.0 dB), ``make noise-model``, ``make test-denoise-model``
+       -18.0 dB), ``make noise-model``, ``make test-denoise``
    * - R9d
      - A read burst that straddles two lines must wait for the last line it
        touches.
