@@ -58,10 +58,11 @@ mutant-equiv-m19:
 	grep "partition 'egb_fetch.fence_ok_q' using strategy 'pdr': partitions not equivalent" \
 	  $(DMA_PROOF)/M19-control/eqy.log
 
-# M22 differs from the design only for a record stream that breaks the engine's
-# framing, so it is checked on a miter under those rules, bounded, and the
-# control without the eof rule must fail on the line report. The burst queue
-# must be shown to overflow under the writeback's interface rules.
+# M22 differs from the design only where a response reads the tail flag of a
+# burst that ended its frame, which the engine's framing and credits never
+# allow. The miter and the burst queue bound are proved by k-induction. The
+# control without the eof rule must fail on the line report, and the queue
+# bound must fail on a copy whose credits reserve no burst queue entry.
 mutant-equiv-m22:
 	rm -rf $(DMA_PROOF)/M22
 	mkdir -p $(DMA_PROOF)/M22
@@ -69,7 +70,11 @@ mutant-equiv-m22:
 	  dv/mutants/equiv/M22_queue.sv $(DMA_PROOF)/M22/
 	python3 dv/mutants/equiv/apply.py dv/mutants/mutants.tsv M22 $(DMA_PROOF)/M22/egb_writeback_gate.sv
 	sed -i 's/^module egb_writeback$$/module egb_writeback_gate/' $(DMA_PROOF)/M22/egb_writeback_gate.sv
+	sed 's/ && (entries_reserved < RESERVE_W.(AWQ_DEPTH))//' rtl/egb_writeback.sv \
+	  > $(DMA_PROOF)/M22/egb_writeback_open.sv
+	! cmp -s rtl/egb_writeback.sv $(DMA_PROOF)/M22/egb_writeback_open.sv
 	cd $(DMA_PROOF)/M22 && $(SBY) -f M22.sby > sby.log 2>&1 || { tail -20 sby.log; exit 1; }
 	grep "DONE (PASS" $(DMA_PROOF)/M22/M22_miter/logfile.txt
+	grep "DONE (PASS" $(DMA_PROOF)/M22/M22_queue/logfile.txt
 	grep "failed assertion m22_miter.line_same" $(DMA_PROOF)/M22/M22_control/logfile.txt
-	grep "reached cover statement m22_queue.overflow" $(DMA_PROOF)/M22/M22_queue/logfile.txt
+	grep "failed assertion m22_queue.no_overflow" $(DMA_PROOF)/M22/M22_queue_control/logfile.txt

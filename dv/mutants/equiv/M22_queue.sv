@@ -1,7 +1,10 @@
 module m22_queue
   import egb_pkg::*;
-(
+#(
+    parameter int unsigned WB_CREDITS = 64
+) (
     input logic                                clk,
+    input logic                                rst_in_n,
     input logic                                eng_wb_valid,
     input egb_wb_rec_t                         eng_wb_rec,
     input logic        [1:0][MODEL_ADDR_W-1:0] snap_base,
@@ -9,24 +12,25 @@ module m22_queue
     input logic                                awready,
     input logic                                wready,
     input logic                                bvalid,
-    input logic        [1:0]                   bresp
+    input logic        [              1:0]     bresp
 );
 
-  localparam int unsigned WB_CREDITS = 124;
   localparam int unsigned CREDIT_W = $clog2(WB_CREDITS + 1);
+  localparam int unsigned AWQ_DEPTH = 64;
 
   logic started_q = 1'b0;
-  logic rst_n;
   logic between_q;
   logic [CREDIT_W-1:0] credits_q;
+  logic rst_n;
   logic credit;
+  logic beat_occupied;
   egb_snap_t [1:0] eng_snap;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
   end
 
-  assign rst_n = started_q;
+  assign rst_n = started_q && rst_in_n;
 
   always_comb begin
     eng_snap = '0;
@@ -36,7 +40,8 @@ module m22_queue
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // engine side of the interface, as in the miter
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       between_q <= 1'b1;
       credits_q <= CREDIT_W'(WB_CREDITS);
@@ -48,18 +53,13 @@ module m22_queue
     end
   end
 
-  // engine rules: the miter's framing, one credit per record or cut marker, and at
-  // least one record before a cut marker (memory interface, ordering rules)
   always_comb begin
     if (!rst_n) begin
       assume (!eng_wb_valid);
     end else if (eng_wb_valid) begin
       assume (credits_q != '0);
-      if (eng_wb_rec.cut) begin
-        assume (!between_q);
-      end else begin
+      if (!eng_wb_rec.cut) begin
         assume (eng_wb_rec.sof == between_q);
-        assume (!eng_wb_rec.eof || eng_wb_rec.eol);
       end
     end
   end
@@ -100,10 +100,17 @@ module m22_queue
       .m_axi_model_bresp  (bresp)
   );
 
+  assign beat_occupied = u_writeback.beat_valid_q || u_writeback.beat_end_only_q;
+
   // the burst queue takes pushes without back-pressure
   always_comb begin
     if (rst_n) begin
-      overflow : cover (u_writeback.awq_push && !u_writeback.awq_push_ready);
+      no_overflow : assert (!u_writeback.awq_push || u_writeback.awq_push_ready);
+`ifndef BOUNDED
+      engine_credits : assert (32'(credits_q) + 32'(credit) == 32'(u_writeback.credits_out_q));
+      entries_reserved : assert (32'(u_writeback.u_aw_queue.count_q) + 32'(beat_occupied) +
+          32'(u_writeback.credits_out_q) <= AWQ_DEPTH);
+`endif
     end
   end
 
