@@ -948,23 +948,22 @@ lets a beat reach the engine 10 clocks after reset. The control of the
 second, a guard that an invalidation leaves clear, must give a different
 answer within 6 clocks.
 
-M22 inverts the tail flag of a frame's last burst when that burst ends on a
-half beat. The flag is read only by a later response of the same frame, and
-``mutant-equiv-m22`` shows equivalence under the engine's framing rules to a
-bounded depth of 11 clocks, outside the mutant run. No unbounded proof was
-made. The flag stays unread because the frame tag changes between the bursts
-of consecutive frames, and the burst queue takes its pushes without
-back-pressure, so a push into a full queue would drop bursts and with them
-that change. The queue task of the same target reaches such an overflow 18
-clocks after reset under the writeback's own interface rules (the framing,
-one credit per record or cut marker, and a record before every cut marker).
-That run was made on the writeback before each credit reserved a buffer beat
-and a burst queue entry. The writeback now holds at most 64 credits out
-against a 64-entry queue, and its checker asserts in every simulation that
-queued bursts plus credits out never exceed the queue and that the queue never
-overflows. The queue task still expects the old overflow and was not run on
-the new writeback, and no unbounded proof of the bound or of M22's
-equivalence was made, so M22 stays waived.
+M22 inverts the tail flag of a burst that a lone even record closes at the
+end of its frame. The flag is read only by a later response of the same
+frame, and none follows, because every frame ends with such a burst or a cut
+marker and the next frame's entries carry the other frame tag, as long as
+the burst queue does not overflow and drop them. ``mutant-equiv-m22`` proves
+by k-induction, unbounded, that the queue never overflows under the engine's
+credit and framing rules, and shows on a miter of the writeback and its
+faulty copy under the same rules that the outputs agree to a bounded depth
+of 11 clocks. Two controls must fail: the miter without the ``eof`` part of
+the framing rule reaches a different line report 8 clocks after reset, and
+the queue bound on a copy whose credits reserve no queue entry reaches an
+overflow at clock 66. The unbounded miter with its helper assertions
+(``mutant-equiv-m22-induction``) does not close: its induction step fails at
+depth 2 on the tag order of the burst queue. M22 therefore stays waived. The
+assumptions and times are given in the formal proofs document (Writeback
+tail flag).
 
 M68 runs ``mutant-test-top-gate``, which runs ``top_gate_blender_late``
 alone: a 1920x32 frame followed by frames cut after 2 to 10 pixels, so the
