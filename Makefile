@@ -56,6 +56,6 @@ clean:
 MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow stats denoise \
   mask_fork stats_fork stats_gate top
 .PHONY: mutants
-mutants: mutant-equiv-dma mutant-equiv-video mutant-equiv-m42
+mutants: mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
 	mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)
