@@ -4,8 +4,10 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
 import jobslots  # noqa: E402
@@ -128,31 +130,83 @@ def copy_tree(root, copy):
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(copy, item))
         else:
-            shutil.copy(source, os.path.join(copy, item))
+            shutil.copy2(source, os.path.join(copy, item))
 
 
-def baseline(root, build, test):
-    copy = os.path.join(build, "baseline-" + test)
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    copy_tree(root, copy)
-    result = subprocess.run(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
-                            capture_output=True, text=True, timeout=1200)
-    shutil.rmtree(copy, ignore_errors=True)
-    return result.returncode == 0, result.stdout[-2000:] + result.stderr[-2000:]
+class Workspaces:
+    """Copies of the tree that keep their build folder from one run to the next.
+
+    A row's fault is taken out again after its run and the file is touched, so
+    make rebuilds whatever the faulty file went into, and reuses the scenes,
+    reference data and harness objects that no RTL file feeds. A copy whose run
+    was stopped is thrown away, because a half-written product could remain.
+    """
+
+    def __init__(self, root, build):
+        self.root = root
+        self.build = build
+        self.free = []
+        self.count = 0
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            if self.free:
+                return self.free.pop()
+            self.count += 1
+            path = os.path.join(self.build, f"work{self.count}")
+        shutil.rmtree(path, ignore_errors=True)
+        os.makedirs(path)
+        copy_tree(self.root, path)
+        return path
+
+    def give(self, path, keep):
+        if not keep:
+            shutil.rmtree(path, ignore_errors=True)
+            return
+        with self.lock:
+            self.free.append(path)
 
 
-def run_one(root, build, row):
+def make_target(copy, test, log_path):
+    """Runs make on one target in a copy; returns its status (None after the time limit),
+    output and CPU seconds."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(1200, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    with open(log_path) as log:
+        output = log.read()
+    seconds = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else os.waitstatus_to_exitcode(status)), output, seconds
+
+
+def baseline(spaces, build, test):
+    copy = spaces.take()
+    status, output, _ = make_target(copy, test, os.path.join(build, "baseline-" + test + ".log"))
+    spaces.give(copy, status is not None)
+    return status == 0, output[-4000:]
+
+
+def run_one(spaces, build, row):
     ident, unit, path, number, kind, op, old, new, test = row
-    copy = os.path.join(build, ident)
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    copy_tree(root, copy)
+    copy = spaces.take()
     target = os.path.join(copy, path)
     with open(target) as handle:
-        lines = handle.readlines()
+        original = handle.read()
+    lines = original.splitlines(keepends=True)
     index = row_line(lines, number, old)
     if index is None:
+        spaces.give(copy, True)
         return "dropped", f"{ident} {unit} line gone: {old}"
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
@@ -161,27 +215,28 @@ def run_one(root, build, row):
     packages.remove("rtl/egb_pkg.sv")
     lint = subprocess.run(["slang", "--ignore-unknown-modules", "-Wnone", "rtl/egb_pkg.sv"] + packages + [path],
                           cwd=copy, capture_output=True, text=True)
+    status = None
+    seconds = 0.0
+    if lint.returncode == 0:
+        status, output, seconds = make_target(copy, test, os.path.join(build, ident + ".log"))
+    with open(target, "w") as handle:
+        handle.write(original)
+    os.utime(target)
+    spaces.give(copy, lint.returncode != 0 or status is not None)
     if lint.returncode != 0:
         return "dropped", f"{ident} {unit} does not build: {new}"
-    try:
-        result = subprocess.run(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
-                                capture_output=True, text=True, timeout=1200)
-        with open(os.path.join(build, ident + ".log"), "w") as log:
-            log.write(result.stdout + result.stderr)
-        status = "killed" if result.returncode != 0 else "survived"
-        failures = [line for line in result.stdout.splitlines() if line.startswith("FAIL ")]
-        if failures and all("after the wall-clock time-out" in line for line in failures):
-            status = "survived"
-            test += " (every failing case reached the wall-clock time-out, which is no kill)"
-        if status == "killed":
-            reason = [line for line in (result.stdout + result.stderr).splitlines()
-                      if re.search(r"fail|error|mismatch|assert|watchdog", line, re.I) and not line.startswith("make")][-1:]
-            test += f" ({reason[0][:120] if reason else 'no output'})"
-    except subprocess.TimeoutExpired:
-        status = "survived"
-        test += " (wall-clock time-out, which is no kill)"
-    shutil.rmtree(copy, ignore_errors=True)
-    return status, f"{ident} {unit} {test}: {status}: {old} -> {new}"
+    if status is None:
+        return "survived", f"{ident} {unit} {test} (wall-clock time-out, which is no kill): survived: {old} -> {new}"
+    result = "killed" if status != 0 else "survived"
+    failures = [line for line in output.splitlines() if line.startswith("FAIL ")]
+    if failures and all("after the wall-clock time-out" in line for line in failures):
+        result = "survived"
+        test += " (every failing case reached the wall-clock time-out, which is no kill)"
+    if result == "killed":
+        reason = [line for line in output.splitlines()
+                  if re.search(r"fail|error|mismatch|assert|watchdog", line, re.I) and not line.startswith("make")][-1:]
+        test += f" ({reason[0][:120] if reason else 'no output'})"
+    return result, f"{ident} {unit} {test}: {result}: {old} -> {new} [{seconds:.0f} s]"
 
 
 def run(table, build, units, jobs):
@@ -205,16 +260,19 @@ def run(table, build, units, jobs):
         status = "waived" if how.startswith("waived") else "equivalent"
         counts[status] += 1
         print(f"{row[0]} {row[1]} not simulated: {status}: {row[6]} -> {row[7]} ({how})", flush=True)
+    # rows of the top-level targets take longest, so they start first
+    rows.sort(key=lambda row: 0 if "top" in row[8] else 1)
     slots = jobslots.JobSlots(jobs)
+    spaces = Workspaces(root, build)
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots.width) as pool:
         tests = sorted({row[8] for row in rows})
-        baselines = [pool.submit(slots.run, baseline, root, build, test) for test in tests]
+        baselines = [pool.submit(slots.run, baseline, spaces, build, test) for test in tests]
         for test, future in zip(tests, baselines):
             passed, log = future.result()
             if not passed:
                 print(f"unmutated design fails {test}, so no mutant can be judged:\n{log}")
                 return 1
-        futures = [pool.submit(slots.run, run_one, root, build, row) for row in rows]
+        futures = [pool.submit(slots.run, run_one, spaces, build, row) for row in rows]
         for future in futures:
             status, message = future.result()
             ident = message.split()[0]
