@@ -18,9 +18,10 @@ include syn/pnr/rules.mk
 
 .PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit clean
 
-ci: lint test elab coverage formal mutants
+# the longest runs first, so that make -j keeps every core busy to the end
+ci: mutants formal coverage test lint elab
 
-test: $(TEST_TARGETS)
+test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
 
 # lint: the design alone and the design with its bound checkers
 lint: lint-verilator lint-slang
