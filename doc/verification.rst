@@ -33,10 +33,10 @@ Models
        of `Illumination tracker`, section Cut frames, and the engine model
        initializes every pair at or beyond it. The tracker model computes its
        log table of 512 entries from the definition in section Log ratio
-   * - tracker stimulus model (``dv/tracker``)
-     - a second fixed-point tracker, written from `Illumination tracker` and
-       built as a shared library, from which the tracker's stimulus scripts
-       take their expected gains and init lines
+   * - tracker stimulus library (``dv/tracker``)
+     - the fixed-point tracker model above, built as a shared library, from
+       which the tracker's stimulus scripts take their expected gains and
+       init lines
    * - double-precision model (``dv/model``)
      - the same algorithm in real arithmetic, for mean bias, mask
        disagreement and noise figures. Its results also carry the matched
@@ -133,7 +133,8 @@ Testbenches
      - static, +30%, -30% and dark-walker scenes, directed and random frames,
        runs of cut frames at different lines, and frames after reset, with
        the gain and init line read after every frame and compared with the
-       tracker stimulus model (``test-tracker``, ``test-tracker-reset``), and
+       fixed-point tracker model through its stimulus library
+       (``test-tracker``, ``test-tracker-reset``), and
        random frames against the fixed-point model in a C++ harness
        (``test-model``), which fails unless each seed reaches a gain other
        than one, an init line, and a cut under a gain of one that keeps the

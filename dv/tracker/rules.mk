@@ -9,11 +9,12 @@ $(TRACKER_BUILD)/files.f: rtl/tracker.f
 # the fixed-point tracker model for the stimulus scripts, which take their
 # expected gains from it
 TRACKER_MODEL_LIB := $(TRACKER_BUILD)/libegb_tracker_model.so
-TRACKER_MODEL_SOURCES := dv/tracker/tracker_model_lib.cpp
+TRACKER_MODEL_SOURCES := dv/tracker/tracker_model_lib.cpp dv/model/egb_tracker_model.cpp \
+  dv/model/egb_model_common.cpp
 
-$(TRACKER_MODEL_LIB): $(TRACKER_MODEL_SOURCES)
+$(TRACKER_MODEL_LIB): $(TRACKER_MODEL_SOURCES) dv/model/egb_model.h
 	mkdir -p $(TRACKER_BUILD)
-	$(CXX) -std=c++17 -O2 -Wall -Wextra -fPIC -shared -Wl,--no-undefined \
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -fPIC -shared -Wl,--no-undefined -Idv/model \
 	  -o $@ $(TRACKER_MODEL_SOURCES)
 
 $(TRACKER_BUILD)/vl/Vtb: $(TRACKER_SOURCES) dv/tracker/tb_tracker.sv
