@@ -50,7 +50,9 @@ Units
      - mixture match and update engine
      - gain rescale, match, rank-0 distance, background decision, weight,
        mean and variance update, replacement, renormalization, sort, chroma,
-       initialization, packing; fixed latency, one pixel per clock
+       initialization, packing; fixed latency, one pixel per clock. The
+       issue, credits and frame constants sit in ``egb_engine`` and the
+       stages behind the issue in ``egb_engine_pipe``
    * - ``egb_tracker``
      - illumination tracker
      - log-ratio histogram of stable pixels, majority test, divider in
@@ -389,7 +391,8 @@ without input.
 The background candidates of the incoming pair take eight stages beside the
 step (trust, weights, complements, products, sums, rounding, saturation) and
 are written into the step's word at the end, so they travel two lines with
-the samples. The spatial filter takes fourteen stages: differences, the
+the samples. The spatial filter (``egb_denoise_filter``, placed in the
+window) takes fourteen stages: differences, the
 threshold and the weighted terms, five levels of the adder tree, the
 reciprocal table, the product, its rounding, the strength products, their sum
 and the final rounding. The delay line is an ``egb_input_fifo`` of 42-bit

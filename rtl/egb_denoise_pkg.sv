@@ -51,6 +51,36 @@ package egb_denoise_pkg;
     egb_denoise_bg_t [1:0][1:0]     bg;
   } egb_denoise_word_t;
 
+  // window column, five rows of a pair column and the background of its center row
+  typedef struct packed {
+    egb_denoise_sample_t [4:0][1:0] rows;
+    egb_denoise_bg_t [1:0]          bg;
+  } egb_denoise_column_t;
+
+  // pair of centers handed to the filter
+  typedef struct packed {
+    logic                      cut;
+    logic [COORD_W-1:0]        x;
+    logic [COORD_W-1:0]        line;
+    egb_denoise_column_t [2:0] cols;
+  } egb_denoise_job_t;
+
+  // round half to even of a value narrowed by shift bits
+  localparam int unsigned RNE_W = VALUE_SUM_W + RECIP_W;
+
+  function automatic logic [RNE_W-1:0] rne(input logic [RNE_W-1:0] value, input int unsigned shift);
+    logic [RNE_W-1:0] quotient;
+    logic [RNE_W-1:0] rest;
+    logic [RNE_W-1:0] half;
+    quotient = value >> shift;
+    rest = value & ((RNE_W'(1) << shift) - 1'b1);
+    half = RNE_W'(1) << (shift - 1);
+    if ((rest > half) || ((rest == half) && quotient[0])) begin
+      quotient = quotient + 1'b1;
+    end
+    return quotient;
+  endfunction
+
   // delay line entry, padding with elig marks the end of a cut frame
   typedef struct packed {
     logic             pad;

@@ -31,9 +31,7 @@ module egb_denoise_window
   localparam int unsigned ADDR_W = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
   localparam int unsigned WORD_W = $bits(egb_denoise_word_t);
   localparam int unsigned BG_STAGES = 8;
-  localparam int unsigned FILTER_STAGES = 14;
   localparam int unsigned PENDING_W = 6;
-  localparam int unsigned RNE_W = VALUE_SUM_W + RECIP_W;
   localparam egb_denoise_sample_t OUTSIDE = '{pad: 1'b1, default: '0};
 
   typedef enum logic [1:0] {
@@ -55,31 +53,6 @@ module egb_denoise_window
     logic [PIX_W-1:0] chroma;
   } pixel_t;
 
-  // window column: five rows of a pair column and the background of its center row
-  typedef struct packed {
-    egb_denoise_sample_t [4:0][1:0] rows;
-    egb_denoise_bg_t [1:0]          bg;
-  } column_t;
-
-  // pair of centers handed to the filter
-  typedef struct packed {
-    logic               cut;
-    logic [COORD_W-1:0] x;
-    logic [COORD_W-1:0] line;
-    column_t [2:0]      cols;
-  } pair_job_t;
-
-  // one pixel through the filter stages
-  typedef struct packed {
-    logic               cut;
-    logic [COORD_W-1:0] x;
-    logic [COORD_W-1:0] line;
-    logic               pad;
-    egb_denoise_bg_t    bg;
-    logic [PIX_W-1:0]   luma;
-    logic [PIX_W-1:0]   chroma;
-  } center_t;
-
   // background lane of the write path
   typedef struct packed {
     logic              write;
@@ -88,7 +61,7 @@ module egb_denoise_window
     pixel_t [1:0]      pix;
   } bg_step_t;
 
-  localparam column_t COLUMN_OUTSIDE = column_t'({{10{OUTSIDE}}, 42'd0});
+  localparam egb_denoise_column_t COLUMN_OUTSIDE = egb_denoise_column_t'({{10{OUTSIDE}}, 42'd0});
 
   // frame settings
   logic [COORD_W-1:0] last_col_q;
@@ -129,9 +102,9 @@ module egb_denoise_window
   logic emit;
   logic row_end;
   logic reader_reset;
-  column_t column_new;
-  column_t column_left_q;
-  column_t column_right_q;
+  egb_denoise_column_t column_new;
+  egb_denoise_column_t column_left_q;
+  egb_denoise_column_t column_right_q;
   egb_denoise_word_t word_head;
   egb_denoise_word_t word_back;
 
@@ -180,65 +153,12 @@ module egb_denoise_window
   logic [ADDR_W-1:0] wr_addr_q;
   egb_denoise_word_t wr_word_q;
 
-  // filter
+  // filter jobs
   logic job_valid_q;
   logic job_phase_q;
-  pair_job_t job_q;
-  pair_job_t job_d;
-  logic [FILTER_STAGES:1] valid_q;
-  center_t center_q[FILTER_STAGES];
-  egb_denoise_sample_t [WIN-1:0][WIN-1:0] win1_q;
-  egb_denoise_sample_t [WIN-1:0][WIN-1:0] win_pick;
-  logic [WIN_POS-1:0][DIFF_W-1:0] luma_diff2_q;
-  logic [CHROMA_POS-1:0][DIFF_W-1:0] chroma_diff2_q;
-  logic signed [DIFF_W-1:0] thresh_pos;
-  logic signed [DIFF_W-1:0] thresh_neg;
-  logic [WIN_POS-1:0][PIX_W-1:0] luma_value2_q;
-  logic [CHROMA_POS-1:0][PIX_W-1:0] chroma_value2_q;
-  logic [WIN_POS-1:0] luma_pad2_q;
-  logic [CHROMA_POS-1:0] chroma_pad2_q;
-  logic [WIN_POS-1:0][VALUE_SUM_W-1:0] luma_term3_q;
-  logic [WIN_POS-1:0][TAP_SUM_W-1:0] luma_tap3_q;
-  logic [CHROMA_POS-1:0][VALUE_SUM_W-1:0] chroma_term3_q;
-  logic [CHROMA_POS-1:0][TAP_SUM_W-1:0] chroma_tap3_q;
-  logic [12:0][VALUE_SUM_W-1:0] luma_term4_q;
-  logic [12:0][TAP_SUM_W-1:0] luma_tap4_q;
-  logic [7:0][VALUE_SUM_W-1:0] chroma_term4_q;
-  logic [7:0][TAP_SUM_W-1:0] chroma_tap4_q;
-  logic [6:0][VALUE_SUM_W-1:0] luma_term5_q;
-  logic [6:0][TAP_SUM_W-1:0] luma_tap5_q;
-  logic [3:0][VALUE_SUM_W-1:0] chroma_term5_q;
-  logic [3:0][TAP_SUM_W-1:0] chroma_tap5_q;
-  logic [3:0][VALUE_SUM_W-1:0] luma_term6_q;
-  logic [3:0][TAP_SUM_W-1:0] luma_tap6_q;
-  logic [1:0][VALUE_SUM_W-1:0] chroma_term6_q;
-  logic [1:0][TAP_SUM_W-1:0] chroma_tap6_q;
-  logic [1:0][VALUE_SUM_W-1:0] luma_term7_q;
-  logic [1:0][TAP_SUM_W-1:0] luma_tap7_q;
-  logic [VALUE_SUM_W-1:0] chroma_term7_q;
-  logic [TAP_SUM_W-1:0] chroma_tap7_q;
-  logic [VALUE_SUM_W-1:0] luma_sum8_q;
-  logic [TAP_SUM_W-1:0] luma_taps8_q;
-  logic [VALUE_SUM_W-1:0] chroma_sum8_q;
-  logic [TAP_SUM_W-1:0] chroma_taps8_q;
-  logic [RECIP_W-1:0] luma_recip;
-  logic [RECIP_W-1:0] chroma_recip;
-  logic [VALUE_SUM_W-1:0] luma_sum9_q;
-  logic [RECIP_W-1:0] luma_recip9_q;
-  logic [VALUE_SUM_W-1:0] chroma_sum9_q;
-  logic [RECIP_W-1:0] chroma_recip9_q;
-  logic [VALUE_SUM_W+RECIP_W-1:0] luma_product10_q;
-  logic [VALUE_SUM_W+RECIP_W-1:0] chroma_product10_q;
-  logic [FILT_W-1:0] luma_filt11_q;
-  logic [FILT_W-1:0] chroma_filt11_q;
-  logic [FILT_W+Q8_W-1:0] luma_own12_q;
-  logic [FILT_W+Q8_W-1:0] luma_filt12_q;
-  logic [FILT_W+Q8_W-1:0] chroma_own12_q;
-  logic [FILT_W+Q8_W-1:0] chroma_filt12_q;
-  logic [FILT_W+Q8_W:0] luma_sum13_q;
-  logic [FILT_W+Q8_W:0] chroma_sum13_q;
-  logic [PIX_W-1:0] luma_f14_q;
-  logic [PIX_W-1:0] chroma_f14_q;
+  egb_denoise_job_t job_q;
+  egb_denoise_job_t job_d;
+  logic filter_window_busy;
 
   // the parts of a result that the unit uses
   /* verilator lint_off UNUSEDSIGNAL */
@@ -255,20 +175,6 @@ module egb_denoise_window
     return pixel;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // round half to even of a value narrowed by shift bits
-  function automatic logic [RNE_W-1:0] rne(input logic [RNE_W-1:0] value, input int unsigned shift);
-    logic [RNE_W-1:0] quotient;
-    logic [RNE_W-1:0] rest;
-    logic [RNE_W-1:0] half;
-    quotient = value >> shift;
-    rest = value & ((RNE_W'(1) << shift) - 1'b1);
-    half = RNE_W'(1) << (shift - 1);
-    if ((rest > half) || ((rest == half) && quotient[0])) begin
-      quotient = quotient + 1'b1;
-    end
-    return quotient;
-  endfunction
 
   // frame settings
   assign strength_index = eng_snap[res_denoise_result.parity].cfg.denoise_strength;
@@ -666,240 +572,29 @@ module egb_denoise_window
     end
   end
 
-  always_comb begin
-    for (int row = 0; row < WIN; row++) begin
-      for (int col = 0; col < WIN; col++) begin
-        win_pick[row][col] = job_q.cols[2-((col+job_phase_q)>>1)].rows[row][(col+job_phase_q)&1];
-      end
-    end
-  end
+  egb_denoise_filter u_filter (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .window_filter_valid       (job_valid_q),
+      .window_filter_phase       (job_phase_q),
+      .window_filter_job         (job_q),
+      .window_filter_color       (color_q),
+      .window_filter_strength    (strength_q),
+      .window_filter_strength_inv(strength_inv_q),
+      .window_filter_thresh      (thresh_q),
+      .filter_delay_valid        (window_delay_valid),
+      .filter_delay_cand         (window_delay_cand),
+      .filter_delay_x            (window_delay_x),
+      .filter_delay_line         (window_delay_line),
+      .filter_window_busy        (filter_window_busy)
+  );
 
-  // filter stage 1: window of one pixel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
       pipe_empty_q <= 1'b1;
     end else begin
-      valid_q <= {valid_q[FILTER_STAGES-1:1], job_valid_q};
-      pipe_empty_q <= (valid_q[FILTER_STAGES-1:1] == '0) && !job_valid_q && (bg_valid_q == '0)
+      pipe_empty_q <= !filter_window_busy && !job_valid_q && (bg_valid_q == '0)
           && !(emit || issue_cut || issue_step);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_valid_q) begin
-      win1_q <= win_pick;
-      center_q[0].cut <= job_q.cut;
-      center_q[0].x <= job_q.x + COORD_W'(job_phase_q);
-      center_q[0].line <= job_q.line;
-      center_q[0].pad <= win_pick[2][2].pad;
-      center_q[0].luma <= win_pick[2][2].luma;
-      center_q[0].chroma <= win_pick[2][2].chroma;
-      center_q[0].bg <= job_q.cols[1].bg[job_phase_q];
-    end
-    for (int stage = 1; stage < FILTER_STAGES; stage++) begin
-      if (valid_q[stage]) begin
-        center_q[stage] <= center_q[stage-1];
-      end
-    end
-  end
-
-  // stage 2: differences to the center
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      for (int row = 0; row < WIN; row++) begin
-        for (int col = 0; col < WIN; col++) begin
-          luma_diff2_q[row*WIN+col]  <= DIFF_W'(win1_q[row][col].luma) - DIFF_W'(win1_q[2][2].luma);
-          luma_value2_q[row*WIN+col] <= win1_q[row][col].luma;
-          luma_pad2_q[row*WIN+col]   <= win1_q[row][col].pad;
-        end
-        for (int col = 0; col < 3; col++) begin
-          chroma_diff2_q[row*3+col] <= DIFF_W'(win1_q[row][2*col].chroma)
-              - DIFF_W'(win1_q[2][2].chroma);
-          chroma_value2_q[row*3+col] <= win1_q[row][2*col].chroma;
-          chroma_pad2_q[row*3+col] <= win1_q[row][2*col].pad;
-        end
-      end
-    end
-  end
-
-  // stage 3: threshold, weighted terms
-  assign thresh_pos = $signed(DIFF_W'(thresh_q));
-  assign thresh_neg = -$signed(DIFF_W'(thresh_q));
-
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      for (int row = 0; row < WIN; row++) begin
-        for (int col = 0; col < WIN; col++) begin
-          if (!luma_pad2_q[row*WIN+col] && ($signed(
-                  luma_diff2_q[row*WIN+col]
-              ) <= thresh_pos) && ($signed(
-                  luma_diff2_q[row*WIN+col]
-              ) >= thresh_neg)) begin
-            luma_term3_q[row*WIN+col] <= VALUE_SUM_W'(luma_value2_q[row*WIN+col]) << TAP_SHIFT[row][col];
-            luma_tap3_q[row*WIN+col] <= TAP_SUM_W'(1) << TAP_SHIFT[row][col];
-          end else begin
-            luma_term3_q[row*WIN+col] <= '0;
-            luma_tap3_q[row*WIN+col]  <= '0;
-          end
-        end
-        for (int col = 0; col < 3; col++) begin
-          if (!chroma_pad2_q[row*3+col] && ($signed(
-                  chroma_diff2_q[row*3+col]
-              ) <= thresh_pos) && ($signed(
-                  chroma_diff2_q[row*3+col]
-              ) >= thresh_neg)) begin
-            chroma_term3_q[row*3+col] <= VALUE_SUM_W'(chroma_value2_q[row*3+col])
-                << TAP_SHIFT[row][2*col];
-            chroma_tap3_q[row*3+col] <= TAP_SUM_W'(1) << TAP_SHIFT[row][2*col];
-          end else begin
-            chroma_term3_q[row*3+col] <= '0;
-            chroma_tap3_q[row*3+col]  <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  // stages 4 to 8: sums of terms and weights
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      for (int i = 0; i < 12; i++) begin
-        luma_term4_q[i] <= luma_term3_q[2*i] + luma_term3_q[2*i+1];
-        luma_tap4_q[i]  <= luma_tap3_q[2*i] + luma_tap3_q[2*i+1];
-      end
-      luma_term4_q[12] <= luma_term3_q[24];
-      luma_tap4_q[12]  <= luma_tap3_q[24];
-      for (int i = 0; i < 7; i++) begin
-        chroma_term4_q[i] <= chroma_term3_q[2*i] + chroma_term3_q[2*i+1];
-        chroma_tap4_q[i]  <= chroma_tap3_q[2*i] + chroma_tap3_q[2*i+1];
-      end
-      chroma_term4_q[7] <= chroma_term3_q[14];
-      chroma_tap4_q[7]  <= chroma_tap3_q[14];
-    end
-    if (valid_q[4]) begin
-      for (int i = 0; i < 6; i++) begin
-        luma_term5_q[i] <= luma_term4_q[2*i] + luma_term4_q[2*i+1];
-        luma_tap5_q[i]  <= luma_tap4_q[2*i] + luma_tap4_q[2*i+1];
-      end
-      luma_term5_q[6] <= luma_term4_q[12];
-      luma_tap5_q[6]  <= luma_tap4_q[12];
-      for (int i = 0; i < 4; i++) begin
-        chroma_term5_q[i] <= chroma_term4_q[2*i] + chroma_term4_q[2*i+1];
-        chroma_tap5_q[i]  <= chroma_tap4_q[2*i] + chroma_tap4_q[2*i+1];
-      end
-    end
-    if (valid_q[5]) begin
-      for (int i = 0; i < 3; i++) begin
-        luma_term6_q[i] <= luma_term5_q[2*i] + luma_term5_q[2*i+1];
-        luma_tap6_q[i]  <= luma_tap5_q[2*i] + luma_tap5_q[2*i+1];
-      end
-      luma_term6_q[3] <= luma_term5_q[6];
-      luma_tap6_q[3]  <= luma_tap5_q[6];
-      for (int i = 0; i < 2; i++) begin
-        chroma_term6_q[i] <= chroma_term5_q[2*i] + chroma_term5_q[2*i+1];
-        chroma_tap6_q[i]  <= chroma_tap5_q[2*i] + chroma_tap5_q[2*i+1];
-      end
-    end
-    if (valid_q[6]) begin
-      for (int i = 0; i < 2; i++) begin
-        luma_term7_q[i] <= luma_term6_q[2*i] + luma_term6_q[2*i+1];
-        luma_tap7_q[i]  <= luma_tap6_q[2*i] + luma_tap6_q[2*i+1];
-      end
-      chroma_term7_q <= chroma_term6_q[0] + chroma_term6_q[1];
-      chroma_tap7_q  <= chroma_tap6_q[0] + chroma_tap6_q[1];
-    end
-    if (valid_q[7]) begin
-      luma_sum8_q <= luma_term7_q[0] + luma_term7_q[1];
-      luma_taps8_q <= luma_tap7_q[0] + luma_tap7_q[1];
-      chroma_sum8_q <= chroma_term7_q;
-      chroma_taps8_q <= chroma_tap7_q;
-    end
-  end
-
-  // stage 9: reciprocal of the weight sum
-  egb_denoise_rom_recip u_luma_recip (
-      .rom_index(luma_taps8_q),
-      .rom_value(luma_recip)
-  );
-
-  egb_denoise_rom_recip u_chroma_recip (
-      .rom_index(chroma_taps8_q),
-      .rom_value(chroma_recip)
-  );
-
-  always_ff @(posedge clk) begin
-    if (valid_q[8]) begin
-      luma_sum9_q <= luma_sum8_q;
-      luma_recip9_q <= luma_recip;
-      chroma_sum9_q <= chroma_sum8_q;
-      chroma_recip9_q <= chroma_recip;
-    end
-  end
-
-  // stage 10: weighted mean
-  always_ff @(posedge clk) begin
-    if (valid_q[9]) begin
-      luma_product10_q   <= luma_sum9_q * luma_recip9_q;
-      chroma_product10_q <= chroma_sum9_q * chroma_recip9_q;
-    end
-  end
-
-  // stage 11: mean rounded to Q10.2
-  always_ff @(posedge clk) begin
-    if (valid_q[10]) begin
-      luma_filt11_q   <= FILT_W'(rne(luma_product10_q, RECIP_SHIFT));
-      chroma_filt11_q <= FILT_W'(rne(chroma_product10_q, RECIP_SHIFT));
-    end
-  end
-
-  // stage 12: strength products
-  always_ff @(posedge clk) begin
-    if (valid_q[11]) begin
-      luma_own12_q  <= {center_q[10].luma, 2'b00} * strength_inv_q;
-      luma_filt12_q <= luma_filt11_q * strength_q;
-      if (color_q) begin
-        chroma_own12_q  <= {center_q[10].chroma, 2'b00} * strength_inv_q;
-        chroma_filt12_q <= chroma_filt11_q * strength_q;
-      end else begin
-        chroma_own12_q  <= {center_q[10].chroma, 2'b00} * Q8_ONE;
-        chroma_filt12_q <= '0;
-      end
-    end
-  end
-
-  // stage 13: sums
-  always_ff @(posedge clk) begin
-    if (valid_q[12]) begin
-      luma_sum13_q   <= luma_own12_q + luma_filt12_q;
-      chroma_sum13_q <= chroma_own12_q + chroma_filt12_q;
-    end
-  end
-
-  // stage 14: spatial candidate rounded to 10 bits
-  always_ff @(posedge clk) begin
-    if (valid_q[13]) begin
-      luma_f14_q   <= PIX_W'(rne(RNE_W'(luma_sum13_q), 10));
-      chroma_f14_q <= PIX_W'(rne(RNE_W'(chroma_sum13_q), 10));
-    end
-  end
-
-  assign window_delay_valid = valid_q[FILTER_STAGES];
-  assign window_delay_x = center_q[FILTER_STAGES-1].x;
-  assign window_delay_line = center_q[FILTER_STAGES-1].line;
-
-  always_comb begin
-    window_delay_cand = '0;
-    if (center_q[FILTER_STAGES-1].cut) begin
-      window_delay_cand.pad  = 1'b1;
-      window_delay_cand.elig = 1'b1;
-    end else begin
-      window_delay_cand.pad = center_q[FILTER_STAGES-1].pad;
-      window_delay_cand.elig = center_q[FILTER_STAGES-1].bg.elig && !center_q[FILTER_STAGES-1].pad;
-      window_delay_cand.b_luma = center_q[FILTER_STAGES-1].bg.luma;
-      window_delay_cand.b_chroma = center_q[FILTER_STAGES-1].bg.chroma;
-      window_delay_cand.f_luma = luma_f14_q;
-      window_delay_cand.f_chroma = chroma_f14_q;
     end
   end
 

@@ -4,6 +4,13 @@ package egb_engine_pkg;
 
   localparam int unsigned SLOTS = 3;
 
+  // pipeline stages
+  localparam int unsigned MATCH_STAGE = 9;
+  localparam int unsigned OUT_STAGE = MATCH_STAGE + 1;
+  localparam int unsigned SORT_STAGE = 21;
+  localparam int unsigned PACK_STAGE = 27;
+  localparam int unsigned LAST_STAGE = PACK_STAGE + 1;
+
   // working formats, every slot at slot 0 precision
   localparam int unsigned MU_W = MU0_W;
   localparam int unsigned MU_FRAC = MU0_FRAC;

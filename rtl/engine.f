@@ -5,4 +5,5 @@ rtl/egb_engine_match.sv
 rtl/egb_engine_chroma.sv
 rtl/egb_engine_update.sv
 rtl/egb_engine_sort.sv
+rtl/egb_engine_pipe.sv
 rtl/egb_engine.sv
