@@ -86,12 +86,15 @@ module egb_denoise_filter
   logic [PIX_W-1:0] luma_f14_q;
   logic [PIX_W-1:0] chroma_f14_q;
 
-  // window of one pixel of the pair
+  // window of one pixel of the pair, each phase from constant indices
   always_comb begin
     for (int row = 0; row < WIN; row++) begin
       for (int col = 0; col < WIN; col++) begin
-        win_pick[row][col] = window_filter_job.cols[2-((col+window_filter_phase)>>1)]
-            .rows[row][(col+window_filter_phase)&1];
+        if (window_filter_phase) begin
+          win_pick[row][col] = window_filter_job.cols[2-((col+1)>>1)].rows[row][(col+1)&1];
+        end else begin
+          win_pick[row][col] = window_filter_job.cols[2-(col>>1)].rows[row][col&1];
+        end
       end
     end
   end

@@ -146,7 +146,8 @@ module egb_denoise_out
   end
 
   // a line starts only when all of it is held
-  assign head = queue_q[0][index_q];
+  // the index wraps at the last beat, and the clamp shows the read in range to synthesis
+  assign head = queue_q[0][(index_q<INDEX_LAST)?index_q : INDEX_LAST];
   assign m_axis_video_tvalid = (queue_count_q != '0) && (in_line_q || (lines_ready_q != '0));
   assign m_axis_video_tdata = {{(AXIS_DATA_W - 2 * PIX_W) {1'b0}}, head.chroma, head.luma};
   assign m_axis_video_tuser = head.tuser;

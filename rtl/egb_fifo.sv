@@ -27,7 +27,8 @@ module egb_fifo #(
   assign pop_valid = (count_q != '0);
   assign push_fire = push_valid && push_ready;
   assign pop_fire = pop_valid && pop_ready;
-  assign pop_data = mem_q[rd_ptr_q];
+  // the pointers wrap at the last entry, and the clamp shows the read in range to synthesis
+  assign pop_data = mem_q[(rd_ptr_q<PTR_W'(DEPTH-1))?rd_ptr_q : PTR_W'(DEPTH-1)];
   assign count = count_q;
 
   // storage

@@ -183,7 +183,9 @@ module egb_input_fifo #(
   assign incoming_count = ram_read_pending_q ? INDEX_W'(WORD_ENTRIES) : write_count_q;
 
   assign pop_valid = slot_valid_q[0];
-  assign pop_data = slot_q[0][read_index_q];
+  // the index stays below the slot's count, and the clamp shows the read in range to synthesis
+  assign pop_data = slot_q[0][(read_index_q < INDEX_W'(WORD_ENTRIES - 1)) ? read_index_q
+      : INDEX_W'(WORD_ENTRIES - 1)];
   assign slot_head_done = pop_fire && (read_index_q == slot_count_q[0] - 1'b1);
 
   always_ff @(posedge clk) begin

@@ -320,14 +320,15 @@ module egb_tracker
   end
 
   // peak bins
+  // the clamps show every read in range to synthesis, an end bin's missing neighbour reads as zero
   assign below_bin = fullest_q - 1'b1;
   assign above_bin = fullest_q + 1'b1;
 
   always_ff @(posedge clk) begin
     if (state_q == TRK_SELECT) begin
-      peak_q[0] <= (fullest_q == '0) ? '0 : bin_q[below_bin];
-      peak_q[1] <= bin_q[fullest_q];
-      peak_q[2] <= (fullest_q == TRK_BIN_LAST) ? '0 : bin_q[above_bin];
+      peak_q[0] <= (fullest_q == '0) ? '0 : bin_q[(below_bin < TRK_BIN_LAST) ? below_bin : TRK_BIN_LAST];
+      peak_q[1] <= bin_q[(fullest_q<TRK_BIN_LAST)?fullest_q : TRK_BIN_LAST];
+      peak_q[2] <= (fullest_q == TRK_BIN_LAST) ? '0 : bin_q[(above_bin < TRK_BIN_LAST) ? above_bin : TRK_BIN_LAST];
       // unfinished lines that missed a gain other than one wait for their initialization
       init_next_q <= ((gain_q.gain != GAIN_ONE) || (cut_line_q >= gain_q.init_line)) ? cut_line_q
           : gain_q.init_line;
