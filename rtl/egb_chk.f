@@ -3,6 +3,7 @@ rtl/chk/egb_tracker_chk.sv
 rtl/chk/egb_engine_chk.sv
 rtl/chk/egb_fetch_chk.sv
 rtl/chk/egb_writeback_chk.sv
+rtl/chk/egb_model_dma_chk.sv
 rtl/chk/egb_frame_ctrl_chk.sv
 rtl/chk/egb_input_fifo_chk.sv
 rtl/chk/egb_line_map_chk.sv

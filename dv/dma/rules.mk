@@ -1,10 +1,11 @@
 DMA_BUILD := $(BUILD)/dma
 DMA_CREDITS ?= 124
-DMA_DEPENDS := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) dv/dma/files.f dv/dma/tb_dma_top.sv \
+DMA_DEPENDS := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv) dv/dma/files.f dv/dma/tb_dma_top.sv dv/dma/tb_dma_binds.sv \
   dv/dma/dma_main.cpp dv/common/axi_mem.h
 DMA_FLAGS := --cc --exe --build -j 4 --top-module tb_dma_top -Wno-fatal -Wno-lint -Wno-style --assert \
   -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/common" -f dv/dma/files.f $(wildcard rtl/chk/egb_fetch_chk.sv) \
-  $(wildcard rtl/chk/egb_writeback_chk.sv) dv/dma/tb_dma_top.sv $(CURDIR)/dv/dma/dma_main.cpp
+  $(wildcard rtl/chk/egb_writeback_chk.sv) rtl/chk/egb_model_dma_chk.sv dv/dma/tb_dma_top.sv \
+  dv/dma/tb_dma_binds.sv $(CURDIR)/dv/dma/dma_main.cpp
 
 .PHONY: test-dma
 

@@ -1,0 +1,1 @@
+bind tb_dma_top egb_model_dma_chk u_model_dma_chk (.*);
