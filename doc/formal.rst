@@ -510,6 +510,126 @@ These runs are not a make target.
      - ``test-dma``
      - read burst presented before the fence allows its last line
 
+Fetch and writeback together
+----------------------------
+
+The ``model_dma`` proof runs ``egb_fetch`` (``MAX_WIDTH`` 66,
+``FETCH_OUTSTANDING`` 2) and ``egb_writeback`` (``WB_CREDITS`` 124) as in the
+block, with the writeback's fence driving the fetch. The rest of the block is
+replaced by an environment in ``dv/formal/model_dma_fv.sv``, which belongs to
+the proof and not to the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - Environment
+   * - frame controller
+     - Follows Start of frame and Full bypass. A frame starts only when the
+       open frame's first record has reached the engine and fewer than four
+       model frames are not yet closed at the writeback. Model frames take
+       widths of 64 or 66 pixels (32 or 33 pairs, so bursts straddle lines),
+       1 or 2 lines and any base below 8 KB, so size and base change from
+       frame to frame. ``seq`` counts model frames, ``geom_change`` follows
+       the snapshot rule and ``fc_fetch_prev_cut`` is set after a cut model
+       frame. A cut ends the open frame after any number of records from
+       the one the engine has reached to the last, and can leave the last
+       record as a half pair that is never written. A bypass run, of any
+       length from 1 to 256 frames, starts only when the fetch is idle and
+       every earlier frame has closed, and the next model frame waits for
+       the same.
+   * - engine
+     - Takes the records of its frame from the fetch in order with free
+       ``fetch_eng_ready``, issues ``eng_fetch_cut`` when a cut frame has
+       taken its last record, and passes each taken record to the writeback
+       in order, at any later cycle with a credit, with ``sof``, ``eol``,
+       ``eof``, the line and the parity of its frame. A cut marker follows
+       the frame's last record and its fetch cut. The record's address and
+       frame travel with it as its position in this order.
+   * - memory
+     - ``arready``, ``awready`` and ``wready`` are free. R returns the beats
+       of each burst in order with free gaps and a free ``rresp``, and B
+       comes for a burst whose last beat was sent, with a free ``bresp``, so
+       read and write errors occur anywhere.
+   * - reset
+     - ``rst_n`` falls at any clock and resets both units, the memory and the
+       environment, since bursts outstanding at reset are forgotten.
+
+One beat address is chosen freely at the start and held. The properties are
+checked at beat granularity (two records), because the fetch always reads
+whole beats. The fetch reads the records of lines to initialize like any
+other (Model memory traffic, Frames and cuts), so the line map has no part
+in the traffic and is not in the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Property
+   * - ``read_in_order``
+     - every read burst belongs to a started model frame, starts at the next
+       beat of that frame and ends inside it, so no frame reads outside its
+       records and a bypass frame reads nothing
+   * - ``read_once``
+     - the watched beat has been read by the frame being read exactly once
+       if it lies below that frame's next beat, and not at all otherwise
+   * - ``read_before_take``
+     - the engine takes only records whose beat its frame has requested, so
+       a complete frame has read every beat
+   * - ``read_after_cut``
+     - the frame after a cut frame reads only once the cut reached the fetch
+   * - ``write_in_order``
+     - every write burst belongs to the frame being written, starts at its
+       next beat and covers only records that the engine passed on
+   * - ``write_once``
+     - the watched beat has been written by the frame being written exactly
+       once if it lies below that frame's next beat, and not at all otherwise
+   * - ``read_after_write``
+     - a read of the watched beat is issued only when no earlier frame that
+       read it still owes its write: that write has its B response, or the
+       frame was cut before the beat
+   * - ``write_after_read``
+     - a write of the watched beat comes from the frame that read it last,
+       once
+   * - ``closed_after_writes``
+     - a frame closes at the writeback only after all of its write bursts
+   * - ``frames_in_order``
+     - frames are taken, passed on and closed in the order they started
+   * - ``buffer_two_frames`` (``bounds`` task)
+     - records that the engine passed on and whose beat W has not taken
+       belong to at most two frames
+   * - ``burst_queue_room`` (``bounds`` task)
+     - the writeback never pushes a burst into a full burst queue
+
+RESULTS_PLACEHOLDER
+
+The checker ``egb_model_dma_chk`` states the joint properties for
+simulation. It is bound to ``egb_top`` (``test-top``) and to the DMA testbench
+(``test-dma``), watches the AXI channels and the engine's records to the
+writeback, and follows every beat address at once instead of one chosen
+beat. A read opens a beat, a write burst marks it written, and the burst's B
+response settles it. A cut marker settles the beats that its frame read
+beyond its last record. The properties on the fetch's and writeback's own
+order (``read_in_order``, ``write_in_order``) are those of the unit
+checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof assertion
+     - ``egb_model_dma_chk`` assertion message
+   * - ``read_after_write``, ``read_once``
+     - model beat read again before its last write was acknowledged
+   * - ``write_after_read``, ``write_once``
+     - model beat written without a read of its frame, or twice
+   * - ``buffer_two_frames``
+     - more than two frames hold records in the writeback buffer
+   * - ``burst_queue_room``
+     - ``egb_writeback_chk``: present before as the burst queue check
+
 Limits
 ------
 

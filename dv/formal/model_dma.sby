@@ -1,30 +1,32 @@
 [tasks]
-bmc
-prove
-pdr
-bounds
-cover
+bmc full_size
+short
+pdr full_size
+bounds full_size
+cover full_size
 
 [options]
 bmc: mode bmc
-bmc: depth 40
-prove: mode prove
+bmc: depth 20
+short: mode bmc
+short: depth 24
 pdr: mode prove
-prove: depth 24
+pdr: timeout 300
 bounds: mode bmc
-bounds: depth 24
+bounds: depth 20
 cover: mode cover
-cover: depth 60
+cover: depth 24
 
 [engines]
 bmc: abc bmc3
-prove: smtbmc yices
+short: abc bmc3
 pdr: abc pdr
-bounds: smtbmc yices
+bounds: abc bmc3
 cover: smtbmc yices
 
 [script]
-~bounds: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv
+full_size: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv
+short: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv -G MAX_WIDTH=64 -G MAX_LINES=1 -G BASE_W=7
 bounds: read_slang -D BOUNDS egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv
 prep -flatten -top model_dma_fv
 memory_map

@@ -555,29 +555,30 @@ module model_dma_fv
     end
   end
 
-  // writes of the frame being written
+  // writes of the frame being written, and of the next once it is complete
 
   logic [ID_W-1:0] write_id_q;
   logic [CNT_W-1:0] write_next_q;
   logic [1:0] write_watch_q;
-  logic write_ended;
-  logic [CNT_W-1:0] write_recs;
-  logic [CNT_W-1:0] write_avail;
-  logic [CNT_W-1:0] write_total;
-  logic write_skip;
-  logic aw_last;
+  logic write_done;
+  logic [ID_W-1:0] aw_id;
+  logic [CNT_W-1:0] aw_next;
+  logic aw_ended;
+  logic [CNT_W-1:0] aw_recs;
+  logic [CNT_W-1:0] aw_avail;
   logic [BEAT_ADDR_W-1:0] aw_beat;
   logic aw_watch;
   logic write_watch_below;
   logic [MODEL_ADDR_W-1:0] write_base;
 
-  assign write_ended = (write_id_q != send_id_q);
-  assign write_recs = write_ended ? sent_total(write_id_q) : send_count_q;
-  assign write_avail = beats_of(write_recs, write_ended);
-  assign write_total = (write_recs + 1'b1) >> 1;
+  assign write_done = (write_id_q != send_id_q) &&
+      (write_next_q == ((sent_total(write_id_q) + 1'b1) >> 1));
+  assign aw_id = write_done ? write_id_q + 1'b1 : write_id_q;
+  assign aw_next = write_done ? '0 : write_next_q;
+  assign aw_ended = (aw_id != send_id_q);
+  assign aw_recs = aw_ended ? sent_total(aw_id) : send_count_q;
+  assign aw_avail = beats_of(aw_recs, aw_ended);
   assign write_base = frame_base_q[slot(write_id_q)];
-  assign write_skip = write_ended && (write_total == '0);
-  assign aw_last = aw_fire && write_ended && (write_next_q + CNT_W'(awlen) + 1'b1 == write_total);
   assign aw_beat = awaddr[MODEL_ADDR_W-1:6];
   assign aw_watch = aw_fire && (watch_q >= aw_beat) &&
       ({1'b0, watch_q} <= {1'b0, aw_beat} + (BEAT_ADDR_W + 1)'(awlen));
@@ -589,13 +590,14 @@ module model_dma_fv
       write_id_q <= '0;
       write_next_q <= '0;
       write_watch_q <= '0;
-    end else if (aw_last || write_skip) begin
+    end else if (aw_fire) begin
+      write_id_q <= aw_id;
+      write_next_q <= aw_next + CNT_W'(awlen) + 1'b1;
+      write_watch_q <= (write_done ? 2'd0 : write_watch_q) + 2'(aw_watch);
+    end else if (write_done) begin
       write_id_q <= write_id_q + 1'b1;
       write_next_q <= '0;
       write_watch_q <= '0;
-    end else if (aw_fire) begin
-      write_next_q <= write_next_q + CNT_W'(awlen) + 1'b1;
-      write_watch_q <= write_watch_q + 2'(aw_watch);
     end
   end
 
@@ -603,26 +605,21 @@ module model_dma_fv
 
   logic [ID_W-1:0] wout_id_q;
   logic [CNT_W-1:0] wout_next_q;
-  logic wout_ended;
-  logic [CNT_W-1:0] wout_total;
-  logic wout_skip;
-  logic wout_last;
+  logic wout_done;
   logic [ID_W:0] buffer_frames;
 
-  assign wout_ended = (wout_id_q != send_id_q);
-  assign wout_total = wout_ended ? ((sent_total(wout_id_q) + 1'b1) >> 1) : '0;
-  assign wout_skip = wout_ended && (wout_total == '0);
-  assign wout_last = w_fire && wout_ended && (wout_next_q + 1'b1 == wout_total);
+  assign wout_done = (wout_id_q != send_id_q) &&
+      (wout_next_q == ((sent_total(wout_id_q) + 1'b1) >> 1));
   assign buffer_frames = (ID_W + 1)'(ID_W'(send_id_q - wout_id_q)) +
-      (ID_W + 1)'(send_count_q != '0);
+      (ID_W + 1)'(send_count_q != '0) - (ID_W + 1)'(wout_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wout_id_q <= '0;
       wout_next_q <= '0;
-    end else if (wout_last || wout_skip) begin
+    end else if (wout_done) begin
       wout_id_q <= wout_id_q + 1'b1;
-      wout_next_q <= '0;
+      wout_next_q <= CNT_W'(w_fire);
     end else if (w_fire) begin
       wout_next_q <= wout_next_q + 1'b1;
     end
@@ -675,7 +672,7 @@ module model_dma_fv
   logic [ID_W-1:0] aw_age;
 
   assign ar_age = start_id_q - ar_id;
-  assign aw_age = start_id_q - write_id_q;
+  assign aw_age = start_id_q - aw_id;
 
   always_comb begin
     if (rst_n) begin
@@ -692,13 +689,13 @@ module model_dma_fv
           (ID_W'(read_id_q - take_id_q) < ID_W'(FRAMES))) ||
           (CNT_W'(take_count_q >> 1) < read_next_q));
       write_in_order : assert (!awvalid || ((aw_age != '0) && (aw_age <= ID_W'(FRAMES)) &&
-          (awaddr == write_base + MODEL_ADDR_W'({write_next_q, 6'd0})) &&
-          (write_next_q + CNT_W'(awlen) + 1'b1 <= write_avail)));
+          (awaddr == frame_base_q[slot(aw_id)] + MODEL_ADDR_W'({aw_next, 6'd0})) &&
+          (aw_next + CNT_W'(awlen) + 1'b1 <= aw_avail)));
       write_once : assert (write_watch_q == 2'(write_watch_below));
       read_after_write : assert (!ar_watch || !owed_q);
-      write_after_read : assert (!aw_watch || (owed_q && !owed_aw_q && (owed_id_q == write_id_q)));
-      closed_after_writes : assert (!closed_pulse || ((close_id_q != write_id_q) &&
-          (ID_W'(write_id_q - close_id_q) <= ID_W'(FRAMES))));
+      write_after_read : assert (!aw_watch || (owed_q && !owed_aw_q && (owed_id_q == aw_id)));
+      closed_after_writes : assert (!closed_pulse || ((aw_id != close_id_q) &&
+          (ID_W'(aw_id - close_id_q) <= ID_W'(FRAMES))));
       frames_in_order : assert ((ID_W'(start_id_q - close_id_q) <= ID_W'(FRAMES)) &&
           (ID_W'(start_id_q - take_id_q) <= ID_W'(start_id_q - close_id_q)) &&
           (ID_W'(start_id_q - send_id_q) <= ID_W'(start_id_q - close_id_q)));
@@ -718,7 +715,7 @@ module model_dma_fv
   // reachability
   always_comb begin
     if (rst_n) begin
-      cover_third_frame_write : cover (aw_fire && (write_id_q == 3'd2) && aw_last);
+      cover_second_frame_write : cover (aw_fire && (aw_id == 3'd1));
       cover_fence_wait : cover (owed_q && owed_aw_q && arvalid && !ar_new && fence.lines_done != '0);
       cover_cut_read : cover (ar_fire && ar_new && (read_id_q != '1) && frame_cut_q[slot(read_id_q)]);
     end
@@ -727,6 +724,6 @@ module model_dma_fv
   logic unused;
   assign unused = ^{fetch_rec, line_valid, line_done, write_error, wdata, wstrb, arid, arsize,
                     arburst, arlock, arcache, arprot, arqos, awid, awsize, awburst, awlock,
-                    awcache, awprot, awqos, fence, r_fire, rresp, bresp, wout_skip};
+                    awcache, awprot, awqos, fence, r_fire, rresp, bresp};
 
 endmodule

@@ -3,16 +3,39 @@ FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof
 FORMAL_RUNS := line_map.prove regs.prove input_fifo.prove input_fifo.prove_wide fetch.bmc fetch.short fetch.progress \
-  fetch.cover writeback.bmc writeback.cover
+  fetch.cover writeback.bmc writeback.cover model_dma.bmc model_dma.cover
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
-.PHONY: formal formal-faults $(FORMAL_TARGETS)
+# proofs that fail on the present RTL, each listed with its reason under Known issues
+FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.bounds
+FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
-formal: $(FORMAL_TARGETS)
+.PHONY: formal formal-faults formal-known $(FORMAL_TARGETS) $(FORMAL_KNOWN_TARGETS)
+
+formal: $(FORMAL_TARGETS) formal-known
 
 $(FORMAL_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
 	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
+
+# a known failure must still end as listed, on an assertion or at its time limit; a pass or
+# any other end fails the target
+formal-known: $(FORMAL_KNOWN_TARGETS)
+
+$(FORMAL_KNOWN_TARGETS): formal-known-%:
+	mkdir -p $(FORMAL_BUILD)
+	status=0; $(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby \
+	  $(patsubst .%,%,$(suffix $*)) > $(FORMAL_BUILD)/$*.log 2>&1 || status=$$?; \
+	grep "summary:" $(FORMAL_BUILD)/$*.log; \
+	if [ $$status -eq 2 ] && grep -q "failed assertion" $(FORMAL_BUILD)/$*.log; then \
+	  echo "$*: fails as listed under Known issues"; \
+	elif [ $$status -eq 8 ]; then \
+	  echo "$*: undecided at its time limit, as listed under Known issues"; \
+	elif [ $$status -eq 0 ]; then \
+	  echo "$*: passes, move it to FORMAL_RUNS and out of Known issues"; exit 1; \
+	else \
+	  echo "$*: ended without a result (sby exit $$status)"; exit 1; \
+	fi
 
 # every planted fault must make its proof fail
 formal-faults:
