@@ -249,6 +249,16 @@ Each fault below is planted in a copy of its unit under the build folder, and
    * - fence trusted across a bypass run
      - the start after a run leaves the fence trusted
      - fence rules (short run)
+   * - fence bypassed
+     - the fetch takes every fence as open
+     - FENCE_RESULT
+   * - a beat read twice
+     - each read burst after the first starts one beat early
+     - ``read_after_write`` (``model_dma.bmc``, step 16)
+   * - a write skipped
+     - a burst that ends a frame on a half beat is passed on as a cut marker
+       and never written
+     - SKIP_RESULT
 
 The saturation of the error counters is proved, but no planted fault shows
 that the proof would catch a wrap, because a counterexample needs 65,535
@@ -603,7 +613,46 @@ in the traffic and is not in the proof.
    * - ``burst_queue_room`` (``bounds`` task)
      - the writeback never pushes a burst into a full burst queue
 
-RESULTS_PLACEHOLDER
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 14 12 14
+
+   * - Task
+     - Setting
+     - Engine
+     - Depth
+     - Result
+   * - ``model_dma.bmc``
+     - all of the above
+     - abc bmc3
+     - 20 cycles
+     - pass (BMC_TIME)
+   * - ``model_dma.short``
+     - frames of 64 by 1 at base 0 or 64, so that a second frame reads a
+       record of the first within the depth
+     - abc bmc3
+     - 28 cycles
+     - SHORT_RESULT
+   * - ``model_dma.pdr``
+     - all of the above, unbounded
+     - abc pdr
+     - unbounded
+     - PDR_RESULT
+   * - ``model_dma.bounds``
+     - all of the above, with ``buffer_two_frames`` and
+       ``burst_queue_room``
+     - abc bmc3
+     - 20 cycles
+     - BOUNDS_RESULT
+
+The times are wall-clock on one core of a shared machine. The bounded tasks
+are far from the requirement of three whole frames of the largest size: a
+frame of 64 by 1 takes at least 32 cycles at the writeback, one record per
+cycle, so neither depth holds one whole frame from its start to its last B
+response. What the depths do reach is shown by the faults below, which are
+caught at the step given. The properties therefore stand proved only for the
+first 20 (28) cycles after a reset, and the unbounded proof that the
+requirement asks for is not reached (see Limits).
 
 The checker ``egb_model_dma_chk`` states the joint properties for
 simulation. It is bound to ``egb_top`` (``test-top``) and to the DMA testbench
@@ -642,8 +691,11 @@ by 32 (the writeback runs 6-record frames), so lines of 32 or more pairs are
 covered only through the fetch with 32 to 64 pairs per line and 1 to 3 lines.
 The progress proof uses a single line of 64 pixels to keep the frame within
 reach of the depth.
-The fence proof of the fetch checks the fetch against the fence it is given;
-that the writeback drives a truthful fence is a separate bounded proof, and no
-proof runs the two units together. Record data through the fetch and the
-writeback, read and write errors, bypass frames and reset in mid-frame are not
-covered by any proof.
+The joint proof (``model_dma``) runs the two units together with read and
+write errors, bypass runs, cuts and reset at any clock, but it is bounded to
+20 cycles (28 with one-line frames), which holds no whole frame, and its
+unbounded run does not finish. It leaves out the frame controller and engine
+RTL, whose frame rules the environment states from the reference manual,
+record data (a record's address and frame are carried by its position
+alone), frames wider than 66 pixels or taller than 2 lines, and bases at or
+above 8 KB.

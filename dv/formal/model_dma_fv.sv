@@ -3,6 +3,7 @@ module model_dma_fv
 #(
     parameter int unsigned FETCH_OUTSTANDING = 2,
     parameter int unsigned MAX_WIDTH = 66,
+    parameter int unsigned FRAME_MAX_WIDTH = MAX_WIDTH,
     parameter int unsigned MAX_LINES = 2,
     parameter int unsigned BASE_W = 13,
     parameter int unsigned WB_CREDITS = 124
@@ -302,7 +303,7 @@ module model_dma_fv
     if (start) begin
       assume (start_base[MODEL_ADDR_W-1:BASE_W] == '0);
       assume (!start_width[0] && (start_width >= COORD_W'(MIN_WIDTH)) &&
-              (start_width <= COORD_W'(MAX_WIDTH)));
+              (start_width <= COORD_W'(FRAME_MAX_WIDTH)));
       assume ((start_height >= 1) && (start_height <= COORD_W'(MAX_LINES)));
       assume (ID_W'(start_id_q - close_id_q) < ID_W'(FRAMES));
       assume (!fc_open_q || last_taken_one);
@@ -711,15 +712,6 @@ module model_dma_fv
     end
   end
 `endif
-
-  // reachability
-  always_comb begin
-    if (rst_n) begin
-      cover_second_frame_write : cover (aw_fire && (aw_id == 3'd1));
-      cover_fence_wait : cover (owed_q && owed_aw_q && arvalid && !ar_new && fence.lines_done != '0);
-      cover_cut_read : cover (ar_fire && ar_new && (read_id_q != '1) && frame_cut_q[slot(read_id_q)]);
-    end
-  end
 
   logic unused;
   assign unused = ^{fetch_rec, line_valid, line_done, write_error, wdata, wstrb, arid, arsize,

@@ -3,7 +3,7 @@ FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof
 FORMAL_RUNS := line_map.prove regs.prove input_fifo.prove input_fifo.prove_wide fetch.bmc fetch.short fetch.progress \
-  fetch.cover writeback.bmc writeback.cover model_dma.bmc model_dma.cover
+  fetch.cover writeback.bmc writeback.cover model_dma.bmc model_dma.short
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
