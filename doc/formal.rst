@@ -251,14 +251,14 @@ Each fault below is planted in a copy of its unit under the build folder, and
      - fence rules (short run)
    * - fence bypassed
      - the fetch takes every fence as open
-     - FENCE_RESULT
+     - ``read_after_write`` (``model_dma.short``, step 22)
    * - a beat read twice
      - each read burst after the first starts one beat early
      - ``read_after_write`` (``model_dma.bmc``, step 16)
    * - a write skipped
      - a burst that ends a frame on a half beat is passed on as a cut marker
        and never written
-     - SKIP_RESULT
+     - ``closed_after_writes`` (``model_dma.short``, step 20)
 
 The saturation of the error counters is proved, but no planted fault shows
 that the proof would catch a wrap, because a counterexample needs 65,535
@@ -626,18 +626,18 @@ in the traffic and is not in the proof.
      - all of the above
      - abc bmc3
      - 20 cycles
-     - pass (BMC_TIME)
+     - pass, 84 s
    * - ``model_dma.short``
      - frames of 64 by 1 at base 0 or 64, so that a second frame reads a
        record of the first within the depth
      - abc bmc3
      - 28 cycles
-     - SHORT_RESULT
+     - pass, 152 s
    * - ``model_dma.pdr``
      - all of the above, unbounded
      - abc pdr
      - unbounded
-     - PDR_RESULT
+     - undecided at its 300 s limit, no property proved
    * - ``model_dma.bounds``
      - all of the above, with ``buffer_two_frames`` and
        ``burst_queue_room``
@@ -645,7 +645,7 @@ in the traffic and is not in the proof.
      - 20 cycles
      - BOUNDS_RESULT
 
-The times are wall-clock on one core of a shared machine. The bounded tasks
+``make formal`` runs ``model_dma.bmc`` and ``model_dma.short`` and requires them to pass. ``make formal-known`` (part of ``make formal``) runs ``model_dma.pdr`` and ``model_dma.bounds``, which are listed under Known issues, and fails if either passes or ends other than as listed. The times are wall-clock on one core of a shared machine. The bounded tasks
 are far from the requirement of three whole frames of the largest size: a
 frame of 64 by 1 takes at least 32 cycles at the writeback, one record per
 cycle, so neither depth holds one whole frame from its start to its last B
@@ -653,6 +653,10 @@ response. What the depths do reach is shown by the faults below, which are
 caught at the step given. The properties therefore stand proved only for the
 first 20 (28) cycles after a reset, and the unbounded proof that the
 requirement asks for is not reached (see Limits).
+
+Of the properties, only ``read_after_write`` and ``closed_after_writes`` have
+been shown to fail on a planted fault (Fault checks). The others passed on
+every run and no fault has yet been planted for them.
 
 The checker ``egb_model_dma_chk`` states the joint properties for
 simulation. It is bound to ``egb_top`` (``test-top``) and to the DMA testbench

@@ -2,7 +2,6 @@
 bmc full_size
 short
 pdr full_size
-bounds full_size
 
 [options]
 bmc: mode bmc
@@ -11,19 +10,15 @@ short: mode bmc
 short: depth 28
 pdr: mode prove
 pdr: timeout 300
-bounds: mode bmc
-bounds: depth 20
 
 [engines]
 bmc: abc bmc3
 short: abc bmc3
 pdr: abc pdr
-bounds: abc bmc3
 
 [script]
 full_size: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv
 short: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv -G FRAME_MAX_WIDTH=64 -G MAX_LINES=1 -G BASE_W=7
-bounds: read_slang -D BOUNDS egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv --top model_dma_fv
 prep -flatten -top model_dma_fv
 memory_map
 opt -fast

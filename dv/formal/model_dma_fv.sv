@@ -703,7 +703,7 @@ module model_dma_fv
     end
   end
 
-`ifdef BOUNDS
+  // buffer and queue bounds of the writeback
   always_comb begin
     if (rst_n) begin
       buffer_two_frames : assert (buffer_frames <= 2);
@@ -711,7 +711,6 @@ module model_dma_fv
           u_writeback.u_aw_queue.push_ready);
     end
   end
-`endif
 
   logic unused;
   assign unused = ^{fetch_rec, line_valid, line_done, write_error, wdata, wstrb, arid, arsize,

@@ -7,7 +7,7 @@ FORMAL_RUNS := line_map.prove regs.prove input_fifo.prove input_fifo.prove_wide 
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
-FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.bounds
+FORMAL_KNOWN_FAILING := model_dma.pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known $(FORMAL_TARGETS) $(FORMAL_KNOWN_TARGETS)
