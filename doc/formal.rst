@@ -527,7 +527,10 @@ The ``model_dma`` proof runs ``egb_fetch`` (``MAX_WIDTH`` 66,
 ``FETCH_OUTSTANDING`` 2) and ``egb_writeback`` (``WB_CREDITS`` 124) as in the
 block, with the writeback's fence driving the fetch. The rest of the block is
 replaced by an environment in ``dv/formal/model_dma_fv.sv``, which belongs to
-the proof and not to the product.
+the proof and not to the product. The frame controller and the line map are
+not instantiated. The environment states the controller's rules for starting,
+cutting and bypassing frames from the reference manual instead, so a fault in
+that part of the controller's RTL is outside this proof.
 
 .. list-table::
    :header-rows: 1
@@ -541,9 +544,9 @@ the proof and not to the product.
        model frames are not yet closed at the writeback. Model frames take
        widths of 64 or 66 pixels (32 or 33 pairs, so bursts straddle lines),
        1 or 2 lines and any base below 8 KB, so size and base change from
-       frame to frame. ``seq`` counts model frames, ``geom_change`` follows
-       the snapshot rule and ``fc_fetch_prev_cut`` is set after a cut model
-       frame. A cut ends the open frame after any number of records from
+       frame to frame. ``seq`` steps by one a frame, bypass frames
+       included, ``geom_change`` follows the snapshot rule and
+       ``fc_fetch_prev_cut`` is set after a cut model frame. A cut ends the open frame after any number of records from
        the one the engine has reached to the last, and can leave the last
        record as a half pair that is never written. A bypass run, of any
        length from 1 to 256 frames, starts only when the fetch is idle and
@@ -607,10 +610,10 @@ in the traffic and is not in the proof.
      - a frame closes at the writeback only after all of its write bursts
    * - ``frames_in_order``
      - frames are taken, passed on and closed in the order they started
-   * - ``buffer_two_frames`` (``bounds`` task)
+   * - ``buffer_two_frames``
      - records that the engine passed on and whose beat W has not taken
        belong to at most two frames
-   * - ``burst_queue_room`` (``bounds`` task)
+   * - ``burst_queue_room``
      - the writeback never pushes a burst into a full burst queue
 
 .. list-table::
@@ -638,14 +641,12 @@ in the traffic and is not in the proof.
      - abc pdr
      - unbounded
      - undecided at its 300 s limit, no property proved
-   * - ``model_dma.bounds``
-     - all of the above, with ``buffer_two_frames`` and
-       ``burst_queue_room``
-     - abc bmc3
-     - 20 cycles
-     - BOUNDS_RESULT
 
-``make formal`` runs ``model_dma.bmc`` and ``model_dma.short`` and requires them to pass. ``make formal-known`` (part of ``make formal``) runs ``model_dma.pdr`` and ``model_dma.bounds``, which are listed under Known issues, and fails if either passes or ends other than as listed. The times are wall-clock on one core of a shared machine. The bounded tasks
+``make formal`` runs ``model_dma.bmc`` and ``model_dma.short`` and requires
+them to pass. ``make formal-known`` (part of ``make formal``) runs
+``model_dma.pdr``, which is listed under Known issues, and fails if it passes
+or ends other than as listed. The times are wall-clock on one core of a
+shared machine. The bounded tasks
 are far from the requirement of three whole frames of the largest size: a
 frame of 64 by 1 takes at least 32 cycles at the writeback, one record per
 cycle, so neither depth holds one whole frame from its start to its last B
@@ -654,9 +655,19 @@ caught at the step given. The properties therefore stand proved only for the
 first 20 (28) cycles after a reset, and the unbounded proof that the
 requirement asks for is not reached (see Limits).
 
+The two bounds hold within both depths. Under the frame controller's rules
+at most four model frames are open, and no run within the depths fills the
+burst queue or brings a third frame into the buffer, so the bounds are not
+shown to hold beyond the depths. Under the rules of the writeback's own
+interface alone, with no limit on frames, the burst queue can overflow on
+the present RTL (the queue task of ``mutant-equiv-m22``, not rerun here).
+
 Of the properties, only ``read_after_write`` and ``closed_after_writes`` have
 been shown to fail on a planted fault (Fault checks). The others passed on
-every run and no fault has yet been planted for them.
+every run and no fault has yet been planted for them. A fetch that takes a
+start after a cut frame without waiting for the cut was tried and passed
+``model_dma.short``, because the fence keeps the next frame's first read
+behind the cut frame's closure for one-line frames. It is not in the list.
 
 The checker ``egb_model_dma_chk`` states the joint properties for
 simulation. It is bound to ``egb_top`` (``test-top``) and to the DMA testbench
@@ -682,6 +693,10 @@ checkers.
      - more than two frames hold records in the writeback buffer
    * - ``burst_queue_room``
      - ``egb_writeback_chk``: present before as the burst queue check
+
+``read_before_take``, ``read_after_cut``, ``closed_after_writes`` and
+``frames_in_order`` have no counterpart in simulation yet, because the checker
+does not follow the frames of the fetch and the engine.
 
 Limits
 ------
