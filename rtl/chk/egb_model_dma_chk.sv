@@ -15,7 +15,6 @@ module egb_model_dma_chk
     input logic       [             7:0] m_axi_model_awlen,
     input logic                          m_axi_model_wvalid,
     input logic                          m_axi_model_wready,
-    input logic                          m_axi_model_wlast,
     input logic                          m_axi_model_bvalid,
     input logic                          m_axi_model_bready,
     input logic                          eng_wb_valid,
@@ -91,6 +90,8 @@ module egb_model_dma_chk
   assign in_snap = eng_snap[eng_wb_rec.parity];
   assign buffer_frames = frame_beats_q.size() + frame_open_q;
 
+  // the beat map is updated in place, several times a cycle
+  /* verilator lint_off BLKSEQ */
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q.delete();
@@ -165,6 +166,7 @@ module egb_model_dma_chk
       wb_region_q <= region;
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   // every beat is read once per frame and only once the last write of it is acknowledged
   assert property (@(posedge clk) disable iff (!rst_n) !read_clash)
@@ -176,5 +178,8 @@ module egb_model_dma_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) buffer_frames <= 2)
   else $error("more than two frames hold records in the writeback buffer");
+
+  logic unused_fields;
+  assign unused_fields = ^{m_axi_model_araddr[5:0], m_axi_model_awaddr[5:0], eng_wb_rec, in_snap};
 
 endmodule
