@@ -52,7 +52,7 @@ Harness settings
        the progress run one such frame with a memory and engine that never
        wait.
    * - ``egb_writeback``
-     - ``WB_CREDITS`` 124. Frames of 3 pairs by 2 lines, any base below
+     - ``WB_CREDITS`` 64. Frames of 3 pairs by 2 lines, any base below
        16 KB, any sequence number differing from the last. The engine sends a
        record or a cut marker in any cycle with a credit, and a cut only after
        the first record of a frame. AW, W and B ready and valid are free, and
@@ -524,7 +524,7 @@ Fetch and writeback together
 ----------------------------
 
 The ``model_dma`` proof runs ``egb_fetch`` (``MAX_WIDTH`` 66,
-``FETCH_OUTSTANDING`` 2) and ``egb_writeback`` (``WB_CREDITS`` 124) as in the
+``FETCH_OUTSTANDING`` 2) and ``egb_writeback`` (``WB_CREDITS`` 64) as in the
 block, with the writeback's fence driving the fetch. The rest of the block is
 replaced by an environment in ``dv/formal/model_dma_fv.sv``, which belongs to
 the proof and not to the product. The frame controller and the line map are
@@ -629,13 +629,13 @@ in the traffic and is not in the proof.
      - all of the above
      - abc bmc3
      - 20 cycles
-     - pass, 84 s
+     - pass, 33 s
    * - ``model_dma.short``
      - frames of 64 by 1 at base 0 or 64, so that a second frame reads a
        record of the first within the depth
      - abc bmc3
      - 28 cycles
-     - pass, 152 s
+     - pass, 143 s
    * - ``model_dma.pdr``
      - all of the above, unbounded
      - abc pdr
@@ -655,12 +655,12 @@ caught at the step given. The properties therefore stand proved only for the
 first 20 (28) cycles after a reset, and the unbounded proof that the
 requirement asks for is not reached (see Limits).
 
-The two bounds hold within both depths. Under the frame controller's rules
-at most four model frames are open, and no run within the depths fills the
-burst queue or brings a third frame into the buffer, so the bounds are not
-shown to hold beyond the depths. Under the rules of the writeback's own
-interface alone, with no limit on frames, the burst queue can overflow on
-the present RTL (the queue task of ``mutant-equiv-m22``, not rerun here).
+The two bounds hold within both depths. Every credit that the engine holds
+reserves a buffer word and a burst queue entry in the writeback, so the
+queue cannot overflow. The buffer itself takes beats of any number of
+frames, and under the frame controller's rules at most four model frames are
+open. No run within the depths brings a third frame into the buffer, so the
+two-frame bound is not shown to hold beyond the depths.
 
 Of the properties, only ``read_after_write`` and ``closed_after_writes`` have
 been shown to fail on a planted fault (Fault checks). The others passed on

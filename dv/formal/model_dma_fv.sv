@@ -6,7 +6,7 @@ module model_dma_fv
     parameter int unsigned FRAME_MAX_WIDTH = MAX_WIDTH,
     parameter int unsigned MAX_LINES = 2,
     parameter int unsigned BASE_W = 13,
-    parameter int unsigned WB_CREDITS = 124
+    parameter int unsigned WB_CREDITS = 64
 ) (
     input logic                    clk,
     input logic                    reset,
