@@ -52,7 +52,7 @@ Harness settings
        the progress run one such frame with a memory and engine that never
        wait.
    * - ``egb_writeback``
-     - ``WB_CREDITS`` 124. Frames of 3 pairs by 2 lines, any base below
+     - ``WB_CREDITS`` 64. Frames of 3 pairs by 2 lines, any base below
        16 KB, any sequence number differing from the last. The engine sends a
        record or a cut marker in any cycle with a credit, and a cut only after
        the first record of a frame. AW, W and B ready and valid are free, and
@@ -249,6 +249,16 @@ Each fault below is planted in a copy of its unit under the build folder, and
    * - fence trusted across a bypass run
      - the start after a run leaves the fence trusted
      - fence rules (short run)
+   * - fence bypassed
+     - the fetch takes every fence as open
+     - ``read_after_write`` (``model_dma.short``, step 22)
+   * - a beat read twice
+     - each read burst after the first starts one beat early
+     - ``read_after_write`` (``model_dma.bmc``, step 16)
+   * - a write skipped
+     - a burst that ends a frame on a half beat is passed on as a cut marker
+       and never written
+     - ``closed_after_writes`` (``model_dma.short``, step 20)
 
 The saturation of the error counters is proved, but no planted fault shows
 that the proof would catch a wrap, because a counterexample needs 65,535
@@ -510,6 +520,184 @@ These runs are not a make target.
      - ``test-dma``
      - read burst presented before the fence allows its last line
 
+Fetch and writeback together
+----------------------------
+
+The ``model_dma`` proof runs ``egb_fetch`` (``MAX_WIDTH`` 66,
+``FETCH_OUTSTANDING`` 2) and ``egb_writeback`` (``WB_CREDITS`` 64) as in the
+block, with the writeback's fence driving the fetch. The rest of the block is
+replaced by an environment in ``dv/formal/model_dma_fv.sv``, which belongs to
+the proof and not to the product. The frame controller and the line map are
+not instantiated. The environment states the controller's rules for starting,
+cutting and bypassing frames from the reference manual instead, so a fault in
+that part of the controller's RTL is outside this proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - Environment
+   * - frame controller
+     - Follows Start of frame and Full bypass. A frame starts only when the
+       open frame's first record has reached the engine and fewer than four
+       model frames are not yet closed at the writeback. Model frames take
+       widths of 64 or 66 pixels (32 or 33 pairs, so bursts straddle lines),
+       1 or 2 lines and any base below 8 KB, so size and base change from
+       frame to frame. ``seq`` steps by one a frame, bypass frames
+       included, ``geom_change`` follows the snapshot rule and
+       ``fc_fetch_prev_cut`` is set after a cut model frame. A cut ends the open frame after any number of records from
+       the one the engine has reached to the last, and can leave the last
+       record as a half pair that is never written. A bypass run, of any
+       length from 1 to 256 frames, starts only when the fetch is idle and
+       every earlier frame has closed, and the next model frame waits for
+       the same.
+   * - engine
+     - Takes the records of its frame from the fetch in order with free
+       ``fetch_eng_ready``, issues ``eng_fetch_cut`` when a cut frame has
+       taken its last record, and passes each taken record to the writeback
+       in order, at any later cycle with a credit, with ``sof``, ``eol``,
+       ``eof``, the line and the parity of its frame. A cut marker follows
+       the frame's last record and its fetch cut. The record's address and
+       frame travel with it as its position in this order.
+   * - memory
+     - ``arready``, ``awready`` and ``wready`` are free. R returns the beats
+       of each burst in order with free gaps and a free ``rresp``, and B
+       comes for a burst whose last beat was sent, with a free ``bresp``, so
+       read and write errors occur anywhere.
+   * - reset
+     - ``rst_n`` falls at any clock and resets both units, the memory and the
+       environment, since bursts outstanding at reset are forgotten.
+
+One beat address is chosen freely at the start and held. The properties are
+checked at beat granularity (two records), because the fetch always reads
+whole beats. The fetch reads the records of lines to initialize like any
+other (Model memory traffic, Frames and cuts), so the line map has no part
+in the traffic and is not in the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Property
+   * - ``read_in_order``
+     - every read burst belongs to a started model frame, starts at the next
+       beat of that frame and ends inside it, so no frame reads outside its
+       records and a bypass frame reads nothing
+   * - ``read_once``
+     - the watched beat has been read by the frame being read exactly once
+       if it lies below that frame's next beat, and not at all otherwise
+   * - ``read_before_take``
+     - the engine takes only records whose beat its frame has requested, so
+       a complete frame has read every beat
+   * - ``read_after_cut``
+     - the frame after a cut frame reads only once the cut reached the fetch
+   * - ``write_in_order``
+     - every write burst belongs to the frame being written, starts at its
+       next beat and covers only records that the engine passed on
+   * - ``write_once``
+     - the watched beat has been written by the frame being written exactly
+       once if it lies below that frame's next beat, and not at all otherwise
+   * - ``read_after_write``
+     - a read of the watched beat is issued only when no earlier frame that
+       read it still owes its write: that write has its B response, or the
+       frame was cut before the beat
+   * - ``write_after_read``
+     - a write of the watched beat comes from the frame that read it last,
+       once
+   * - ``closed_after_writes``
+     - a frame closes at the writeback only after all of its write bursts
+   * - ``frames_in_order``
+     - frames are taken, passed on and closed in the order they started
+   * - ``buffer_two_frames``
+     - records that the engine passed on and whose beat W has not taken
+       belong to at most two frames
+   * - ``burst_queue_room``
+     - the writeback never pushes a burst into a full burst queue
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 14 12 14
+
+   * - Task
+     - Setting
+     - Engine
+     - Depth
+     - Result
+   * - ``model_dma.bmc``
+     - all of the above
+     - abc bmc3
+     - 20 cycles
+     - pass, 33 s
+   * - ``model_dma.short``
+     - frames of 64 by 1 at base 0 or 64, so that a second frame reads a
+       record of the first within the depth
+     - abc bmc3
+     - 28 cycles
+     - pass, 143 s
+   * - ``model_dma.pdr``
+     - all of the above, unbounded
+     - abc pdr
+     - unbounded
+     - undecided at its 300 s limit, no property proved
+
+``make formal`` runs ``model_dma.bmc`` and ``model_dma.short`` and requires
+them to pass. ``make formal-known`` (part of ``make formal``) runs
+``model_dma.pdr``, which is listed under Known issues, and fails if it passes
+or ends other than as listed. The times are wall-clock on one core of a
+shared machine. The bounded tasks
+are far from the requirement of three whole frames of the largest size: a
+frame of 64 by 1 takes at least 32 cycles at the writeback, one record per
+cycle, so neither depth holds one whole frame from its start to its last B
+response. What the depths do reach is shown by the faults below, which are
+caught at the step given. The properties therefore stand proved only for the
+first 20 (28) cycles after a reset, and the unbounded proof that the
+requirement asks for is not reached (see Limits).
+
+The two bounds hold within both depths. Every credit that the engine holds
+reserves a buffer word and a burst queue entry in the writeback, so the
+queue cannot overflow. The buffer itself takes beats of any number of
+frames, and under the frame controller's rules at most four model frames are
+open. No run within the depths brings a third frame into the buffer, so the
+two-frame bound is not shown to hold beyond the depths.
+
+Of the properties, only ``read_after_write`` and ``closed_after_writes`` have
+been shown to fail on a planted fault (Fault checks). The others passed on
+every run and no fault has yet been planted for them. A fetch that takes a
+start after a cut frame without waiting for the cut was tried and passed
+``model_dma.short``, because the fence keeps the next frame's first read
+behind the cut frame's closure for one-line frames. It is not in the list.
+
+The checker ``egb_model_dma_chk`` states the joint properties for
+simulation. It is bound to ``egb_top`` (``test-top``) and to the DMA testbench
+(``test-dma``), watches the AXI channels and the engine's records to the
+writeback, and follows every beat address at once instead of one chosen
+beat. A read opens a beat, a write burst marks it written, and the burst's B
+response settles it. A cut marker settles the beats that its frame read
+beyond its last record. The properties on the fetch's and writeback's own
+order (``read_in_order``, ``write_in_order``) are those of the unit
+checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof assertion
+     - ``egb_model_dma_chk`` assertion message
+   * - ``read_after_write``, ``read_once``
+     - model beat read again before its last write was acknowledged
+   * - ``write_after_read``, ``write_once``
+     - model beat written without a read of its frame, or twice
+   * - ``buffer_two_frames``
+     - more than two frames hold records in the writeback buffer
+   * - ``burst_queue_room``
+     - ``egb_writeback_chk``: present before as the burst queue check
+
+``read_before_take``, ``read_after_cut``, ``closed_after_writes`` and
+``frames_in_order`` have no counterpart in simulation yet, because the checker
+does not follow the frames of the fetch and the engine.
+
 Writeback tail flag (M22)
 -------------------------
 
@@ -626,8 +814,11 @@ by 32 (the writeback runs 6-record frames), so lines of 32 or more pairs are
 covered only through the fetch with 32 to 64 pairs per line and 1 to 3 lines.
 The progress proof uses a single line of 64 pixels to keep the frame within
 reach of the depth.
-The fence proof of the fetch checks the fetch against the fence it is given;
-that the writeback drives a truthful fence is a separate bounded proof, and no
-proof runs the two units together. Record data through the fetch and the
-writeback, read and write errors, bypass frames and reset in mid-frame are not
-covered by any proof.
+The joint proof (``model_dma``) runs the two units together with read and
+write errors, bypass runs, cuts and reset at any clock, but it is bounded to
+20 cycles (28 with one-line frames), which holds no whole frame, and its
+unbounded run does not finish. It leaves out the frame controller and engine
+RTL, whose frame rules the environment states from the reference manual,
+record data (a record's address and frame are carried by its position
+alone), frames wider than 66 pixels or taller than 2 lines, and bases at or
+above 8 KB.
