@@ -1,9 +1,9 @@
 SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
-# proof file and task of every proof
-FORMAL_RUNS := line_map.prove regs.prove input_fifo.prove input_fifo.prove_wide fetch.bmc fetch.short fetch.progress \
-  fetch.cover writeback.bmc writeback.cover model_dma.bmc model_dma.short
+# proof file and task of every proof, the longest first
+FORMAL_RUNS := writeback.bmc fetch.short model_dma.short fetch.cover fetch.progress fetch.bmc \
+  input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
@@ -12,7 +12,7 @@ FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known $(FORMAL_TARGETS) $(FORMAL_KNOWN_TARGETS)
 
-formal: $(FORMAL_TARGETS) formal-known
+formal: formal-known $(FORMAL_TARGETS)
 
 $(FORMAL_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
