@@ -5,13 +5,15 @@ TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
   dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
-TOP_RTL := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f)
+# the input FIFO's drop pulse, read by the harness
+TOP_PROBE := dv/top/egb_overflow_probe.sv dv/top/egb_overflow_probe_bind.sv
+TOP_RTL := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f) $(TOP_PROBE)
 TOP_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model \
   -I$(CURDIR)/dv/top -I$(CURDIR)/dv/top/model
 # random start state: every flop and memory starts from a seeded draw
 TOP_VFLAGS := --cc --exe --build -j 4 --assert --x-assign unique \
   --x-initial unique -Wno-fatal --top-module egb_top -o Vegb_top \
-  -f rtl/egb.f -f rtl/egb_chk.f
+  -f rtl/egb.f -f rtl/egb_chk.f $(TOP_PROBE)
 TOP_CASES := $(sort $(wildcard dv/tests/cases/top_*.case))
 STRESS_CASES := $(sort $(wildcard dv/tests/cases/stress_*.case))
 ACCURACY_CASES := $(sort $(wildcard dv/tests/cases/accuracy_*.case))

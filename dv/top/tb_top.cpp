@@ -20,6 +20,7 @@
 #include "egb_top_model.h"
 #include "mask_check.h"
 #include "mask_port.h"
+#include "port_frame_check.h"
 #include "scene_file.h"
 #include "stream_sink.h"
 #include "verilated.h"
@@ -28,6 +29,16 @@
 #include "verilated_cov.h"
 #endif
 #include "video_source.h"
+
+// called by the probe bound into the frame controller, once for every beat
+// that the input FIFO drops
+extern "C" void egb_overflow_drop();
+
+namespace {
+uint64_t probe_drops = 0;
+}
+
+void egb_overflow_drop() { probe_drops++; }
 
 namespace egb {
 namespace {
@@ -153,8 +164,11 @@ class Bench {
     sink.tlast = &top_->m_axis_video_tlast;
     sink_.reset(new StreamSink(sink, seed * 13 + 5));
     sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
+    port_check_on_ = test.has("tail") || test.number("port_check", 0) != 0;
+    port_check_.fail = [this](const std::string& text) { fail(text); };
     sink_->on_beat = [this](const StreamBeat& beat) {
       observed_.push_back(beat);
+      if (port_check_on_) port_check_.beat(beat);
       dump_video(true, beat.data, beat.user, beat.last);
       // kept without the model comparison too, for the blanking sweep
       if (beat.user) {
@@ -275,10 +289,8 @@ class Bench {
     apb_->before_edge();
     size_t accepted = video_->accepted.size();
     video_->before_edge();
-    if (video_->accepted.size() != accepted) {
-      block_output(video_->accepted.back());
-      beat_accepted(video_->accepted.back());
-    }
+    bool taken = video_->accepted.size() != accepted;
+    if (taken) block_output(video_->accepted.back());
     if (block_left_ > 0 && --block_left_ == 0) sink_->blocked = false;
     if (sink_->beats != block_beats_) {
       block_beats_ = sink_->beats;
@@ -305,6 +317,7 @@ class Bench {
     context_->timeInc(1);
     cycle_++;
 
+    settle_input_beat(taken);
     apb_->after_edge();
     video_->after_edge();
     sink_->after_edge();
@@ -733,11 +746,27 @@ class Bench {
     std::fwrite(&word, 4, 1, video_dump_);
   }
 
-  void beat_accepted(const VideoBeat& beat) {
-    if (holding_) {
-      held_beats_.push_back(beat);
+  // The probe fires in the edge that transfers a dropped beat. That beat is
+  // left out of the model's input, and the block model sees the stream that
+  // the frame controller reads from the FIFO.
+  void settle_input_beat(bool taken) {
+    uint64_t drops = probe_drops - probe_seen_;
+    probe_seen_ = probe_drops;
+    if (drops > (taken ? 1u : 0u) && probe_errors_++ < 5) {
+      fail("input FIFO drop reported in an edge without a transfer");
+    }
+    if (!taken) return;
+    if (drops == 0) {
+      beat_accepted(video_->accepted.back());
       return;
     }
+    overflow_dropped_++;
+    model_.events[kEvOverflow]++;
+    if (overflow_dropped_ == 1) first_drop_cycle_ = cycle_;
+    last_drop_cycle_ = cycle_;
+  }
+
+  void beat_accepted(const VideoBeat& beat) {
     dump_video(false, beat.data, beat.user, beat.last);
     InBeat in;
     in.data = beat.data;
@@ -748,6 +777,7 @@ class Bench {
       regs_.commit();
       model_.push_commit(regs_.committed(), held);
       note_commit();
+      port_check_.frame_started(regs_.committed().engine.width, regs_.committed().engine.height);
       if (!held) commits_taken_++;
       commits_unseen_++;
     }
@@ -777,6 +807,10 @@ class Bench {
       }
       out_line_open_ = !seen.last;
       output_beats_++;
+      if (tail_first_ >= 0 && expected.frame >= static_cast<uint64_t>(tail_first_) &&
+          expected.last && !expected.cut && expected.y + 1 == tail_height_) {
+        tail_frames_out_++;
+      }
     };
   }
 
@@ -803,6 +837,8 @@ class Bench {
   }
 
   VideoCheck video_check_;
+  PortFrameCheck port_check_;
+  bool port_check_on_ = false;
 
   // FRAME_DONE has no counter, so two frames that end within a few clocks of
   // each other set IRQ_STATUS once. The harness notes when the model has each
@@ -1185,10 +1221,19 @@ class Bench {
   std::map<uint64_t, bool> frame_bypass_;
   bool out_line_open_ = false;
 
-  // input beats held back from the model while the output is blocked
-  bool holding_ = false;
-  std::vector<VideoBeat> held_beats_;
+  // beats dropped by the input FIFO, seen through the probe
+  uint64_t probe_seen_ = probe_drops;
+  uint64_t probe_errors_ = 0;
   uint64_t overflow_dropped_ = 0;
+  uint64_t first_drop_cycle_ = 0;
+  uint64_t last_drop_cycle_ = 0;
+
+  // good frames after the recovery time
+  int64_t tail_first_ = -1;
+  uint32_t tail_count_ = 0;
+  uint64_t tail_frames_out_ = 0;
+  uint64_t tail_drops_before_ = 0;
+  uint32_t tail_height_ = 0;
 
   // reset
 
@@ -1206,6 +1251,7 @@ class Bench {
     mem_->reset();
     mask_port_->reset();
     observed_.clear();
+    port_check_.reset();
     out_line_open_ = false;
     irq_busy_ = false;
     gain_due_.clear();
@@ -1238,6 +1284,10 @@ class Bench {
   void parse_fault(const std::string& text);
   bool drain();
   void overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number);
+  void run_tail(uint32_t first);
+  uint64_t recovery_clocks(uint32_t width, uint32_t height) const;
+  void check_recovered(uint64_t idle);
+  void check_tail();
   void check_line_rate();
   void final_checks();
   void check_registers();
@@ -1578,14 +1628,14 @@ VideoFrame Bench::next_frame(uint32_t index) {
 }
 
 // The output is blocked from an idle block on, and frames are sent until the
-// input FIFO overflows. Once the block has stopped taking beats every further
-// beat is dropped, so the dropped beats are the last ones sent, as many as the
-// OVERFLOW counter rose. The model gets the others.
+// input FIFO overflows. The probe takes the dropped beats out of the model's
+// input, and OVERFLOW must rise by as many.
 void Bench::overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number) {
   drain();
   uint32_t before = read(reg_counter(kEvOverflow));
+  uint64_t dropped_before = overflow_dropped_;
+  size_t sent_before = video_->accepted.size();
   sink_->blocked = true;
-  holding_ = true;
   for (uint32_t index = 0; index < count; index++) {
     video_->push_frame(next_frame(first + index), timing_, {});
   }
@@ -1594,24 +1644,108 @@ void Bench::overflow_window(uint32_t first, uint32_t count, uint32_t& frame_numb
   uint64_t until = cycle_ + settle;
   wait_for([this, until] { return cycle_ >= until; }, settle + 1, "the block to settle");
   uint32_t after = read(reg_counter(kEvOverflow));
-  holding_ = false;
-  uint64_t dropped = after - before;
-  std::printf("  output blocked for frames %u to %u: %zu beats sent, %" PRIu64 " dropped\n",
-              first, first + count - 1, held_beats_.size(), dropped);
+  uint64_t dropped = overflow_dropped_ - dropped_before;
+  std::printf("  output blocked for frames %u to %u: %zu beats sent, %" PRIu64
+              " dropped, OVERFLOW rose by %u\n",
+              first, first + count - 1, video_->accepted.size() - sent_before, dropped,
+              after - before);
   if (after >= 0xFFFF) fail("OVERFLOW counter saturated in the blocked window");
   if (dropped == 0) fail("the blocked output caused no overflow");
-  if (dropped > held_beats_.size()) {
-    fail("more beats dropped than sent");
-    dropped = held_beats_.size();
+  if (after - before != dropped) {
+    fail("OVERFLOW rose by " + std::to_string(after - before) + " for " +
+         std::to_string(dropped) + " dropped beats");
   }
-  for (size_t index = 0; index + dropped < held_beats_.size(); index++) {
-    beat_accepted(held_beats_[index]);
-  }
-  held_beats_.clear();
-  model_.events[kEvOverflow] += dropped;
-  overflow_dropped_ += dropped;
   sink_->blocked = false;
   frame_number = first + count - 1;
+}
+
+// The case's own stimulus is followed by the recovery time with the input
+// idle and then by good frames, at a blanking that keeps the FIFO level.
+void Bench::run_tail(uint32_t first) {
+  if (!test_.has("tail")) return;
+  std::vector<std::string> words = CaseFile::words(test_.get("tail"));
+  if (words.empty() || !compare_) {
+    fail("tail needs a number of frames and the model comparison");
+    return;
+  }
+  tail_count_ = static_cast<uint32_t>(std::stoul(words[0]));
+  VideoTiming timing = timing_;
+  timing.line_clocks = 0;
+  int64_t idle = -1;
+  for (const auto& item : CaseFile::pairs(test_.get("tail").substr(words[0].size()))) {
+    uint32_t value = static_cast<uint32_t>(std::stoul(item.second));
+    if (item.first == "hblank") {
+      timing.hblank = value;
+    } else if (item.first == "vblank") {
+      timing.vblank_lines = value;
+    } else if (item.first == "idle") {
+      idle = value;
+    } else {
+      fail("tail takes a number of frames, hblank, vblank and idle: " + test_.get("tail"));
+    }
+  }
+  if (tail_count_ < 4) fail("tail needs at least four frames");
+
+  if (!wait_for([this] { return video_->idle(); }, max_cycles_, "the case's own frames")) return;
+  const FrameConfig& cfg = regs_.committed();
+  uint64_t clocks = idle >= 0 ? static_cast<uint64_t>(idle)
+                              : recovery_clocks(cfg.engine.width, cfg.engine.height);
+  uint64_t until = cycle_ + clocks;
+  if (!wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the recovery time")) {
+    return;
+  }
+  check_recovered(clocks);
+
+  tail_first_ = static_cast<int64_t>(model_.frames_started());
+  tail_height_ = cfg.engine.height;
+  tail_drops_before_ = overflow_dropped_;
+  video_->clear_idle();
+  for (uint32_t index = 0; index < tail_count_; index++) {
+    video_->push_frame(next_frame(first + index), timing, {});
+  }
+}
+
+// generous until the specification gives the recovery time
+uint64_t Bench::recovery_clocks(uint32_t width, uint32_t height) const {
+  (void)height;
+  return 4096 + 4 * (8 * static_cast<uint64_t>(width) + 2000);
+}
+
+// at the end of the recovery time every frame started is done and neither
+// AXI manager has a transfer open
+void Bench::check_recovered(uint64_t idle) {
+  model_.advance();
+  compare_output();
+  uint32_t frame_count = read(kRegFrameCount);
+  uint64_t started = model_.frames_started() - epoch_first_;
+  uint64_t done = dones_seen_ + merged_dones();
+  bool model_port = mem_->idle() && !top_->m_axi_model_arvalid && !top_->m_axi_model_awvalid &&
+                    !top_->m_axi_model_wvalid;
+  bool mask_port = mask_port_->idle() && !top_->m_axi_mask_awvalid && !top_->m_axi_mask_wvalid;
+  std::printf("  after %" PRIu64 " idle clocks: FRAME_COUNT %u, frames started %" PRIu64
+              ", done %" PRIu64 ", model port %s, mask port %s, output beats owed %zu\n",
+              idle, frame_count, started, done, model_port ? "idle" : "busy",
+              mask_port ? "idle" : "busy", model_.out.size());
+  if (done < started || dones_seen_ > started) {
+    fail("not recovered after the idle time: " + std::to_string(done) + " of " +
+         std::to_string(started) + " frames done");
+  }
+  if (!model_port) fail("not recovered after the idle time: model port busy");
+  if (!mask_port) fail("not recovered after the idle time: mask port busy");
+  if (port_check_on_) port_check_.sync();
+}
+
+void Bench::check_tail() {
+  if (tail_first_ < 0) return;
+  uint64_t drops = overflow_dropped_ - tail_drops_before_;
+  std::printf("  tail: %u frames from model frame %" PRId64 ", %" PRIu64
+              " compared whole with the model, %" PRIu64 " beats dropped\n",
+              tail_count_, tail_first_, tail_frames_out_, drops);
+  if (drops) fail("the input FIFO overflowed in the tail");
+  if (tail_frames_out_ < tail_count_) {
+    fail(std::to_string(tail_frames_out_) + " of " + std::to_string(tail_count_) +
+         " tail frames reached the output whole");
+  }
 }
 
 bool Bench::drain() {
@@ -1669,8 +1803,8 @@ void Bench::final_checks() {
     for (int event = kEvOverflow; event <= kEvMaskError; event++) {
       uint32_t count = read(reg_counter(event));
       uint64_t expected = std::min<uint64_t>(model_.events[event], 0xFFFF);
-      bool allowed = event == kEvOverflow && test_.number("allow_overflow", 0);
-      if (compare && count != expected && !allowed) {
+      // dropped beats come from the probe, so OVERFLOW is checked without the model too
+      if ((compare || event == kEvOverflow) && count != expected) {
         fail("counter " + std::to_string(event) + " reads " + std::to_string(count) +
              ", model " + std::to_string(expected));
       }
@@ -1685,7 +1819,12 @@ void Bench::final_checks() {
            std::to_string(commits_taken_));
     }
   }
-  if (test_.number("allow_overflow", 0) == 0 && video_->lost) {
+  if (overflow_dropped_) {
+    std::printf("  input beats dropped by the FIFO %" PRIu64 ", first at cycle %" PRIu64
+                ", last at cycle %" PRIu64 "\n",
+                overflow_dropped_, first_drop_cycle_, last_drop_cycle_);
+  }
+  if (video_->lost) {
     fail(std::to_string(video_->lost) + " input beats offered with tready low");
   }
   if (compare) {
@@ -1770,6 +1909,10 @@ void Bench::final_checks() {
   mask_port_->report();
   if (mask_check_) mask_check_->final_checks();
   if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
+  if (port_check_on_) {
+    if (!timed_out_) port_check_.finish();
+    port_check_.report();
+  }
   check_line_rate();
 
   // start of frame at the input and at the output, by frame
@@ -2073,8 +2216,10 @@ int Bench::run() {
     }
     if (test_.has("random")) randomize_config();
   }
+  if (!timed_out_) run_tail(frames);
   drain();
   final_checks();
+  check_tail();
   report_accuracy();
   check_chroma_drift();
   check_bypass();
