@@ -4,10 +4,12 @@
 #include <string>
 #include <vector>
 
+#include "port_frame_check.h"
 #include "video_check.h"
 
-// the stream checker on made-up frames: every stream a correct block can send
-// must pass, and each planted fault must fail
+// the stream checkers on made-up frames: every stream a correct block can send
+// must pass both, and each planted fault must fail the model comparison, and
+// the port check where it breaks the frame structure
 namespace {
 
 using egb::StreamBeat;
@@ -63,6 +65,8 @@ void send(const Frame& frame, uint64_t sent, std::deque<StreamBeat>& seen) {
 
 using Edit = void (*)(std::deque<StreamBeat>&);
 
+uint64_t port_failures = 0;
+
 // frame 0 complete, frame 1 cut with at most `most` pixels, frame 2 complete;
 // the block sends `sent` pixels of frame 1
 uint64_t run(uint64_t most, uint64_t sent, bool same_start, Edit edit) {
@@ -79,6 +83,13 @@ uint64_t run(uint64_t most, uint64_t sent, bool same_start, Edit edit) {
   send(cut, sent, seen);
   send(last, kWidth * kHeight, seen);
   if (edit) edit(seen);
+
+  egb::PortFrameCheck port;
+  port_failures = 0;
+  port.fail = [](const std::string&) { port_failures++; };
+  for (int frame = 0; frame < 3; frame++) port.frame_started(kWidth, kHeight);
+  for (const StreamBeat& beat : seen) port.beat(beat);
+  port.finish();
 
   egb::VideoCheck check;
   uint64_t failures = 0;
@@ -109,7 +120,7 @@ int main() {
     for (uint64_t sent = 0; sent <= most; sent += 2) {
       for (bool same : {false, true}) {
         runs++;
-        if (run(most, sent, same, nullptr)) {
+        if (run(most, sent, same, nullptr) || port_failures) {
           std::printf("prefix %llu of %llu%s: failed, must pass\n",
                       static_cast<unsigned long long>(sent),
                       static_cast<unsigned long long>(most), same ? ", same first beat" : "");
@@ -124,6 +135,7 @@ int main() {
     uint64_t most;
     uint64_t sent;
     Edit edit;
+    bool port = false;
   };
   const Fault faults[] = {
       {"more pixels than the chain can pass", 8, 10, nullptr},
@@ -137,9 +149,17 @@ int main() {
       {"a pixel after the padding", 10, 8,
        [](std::deque<StreamBeat>& seen) { seen[kWidth * kHeight + 10].data = 0x123; }},
       {"tlast missing on the completion", 10, 8,
-       [](std::deque<StreamBeat>& seen) { seen[kWidth * kHeight + 11].last = false; }},
+       [](std::deque<StreamBeat>& seen) { seen[kWidth * kHeight + 11].last = false; }, true},
       {"tuser on a line of the cut frame", 12, 12,
-       [](std::deque<StreamBeat>& seen) { seen[kWidth * kHeight + kWidth].user = true; }},
+       [](std::deque<StreamBeat>& seen) { seen[kWidth * kHeight + kWidth].user = true; }, true},
+      {"tuser inside a line", 12, 12,
+       [](std::deque<StreamBeat>& seen) { seen[kWidth * kHeight + 2].user = true; }, true},
+      {"tlast one beat early", 10, 8,
+       [](std::deque<StreamBeat>& seen) { seen[kWidth - 2].last = true; }, true},
+      {"a line one beat short", 10, 8,
+       [](std::deque<StreamBeat>& seen) { seen.erase(seen.begin() + kWidth + 2); }, true},
+      {"a frame without tuser", 10, 8,
+       [](std::deque<StreamBeat>& seen) { seen[0].user = false; }, true},
       {"a line after the completion", 10, 8,
        [](std::deque<StreamBeat>& seen) {
          std::deque<StreamBeat> line;
@@ -152,12 +172,22 @@ int main() {
          seen.insert(seen.begin() + kWidth * kHeight + 2 * kWidth, line.begin(), line.end());
        }},
       {"the complete frame cut short", 10, 8,
-       [](std::deque<StreamBeat>& seen) { seen.pop_back(); }},
+       [](std::deque<StreamBeat>& seen) { seen.pop_back(); }, true},
+      {"a line more in a complete frame", 10, 8,
+       [](std::deque<StreamBeat>& seen) {
+         std::deque<StreamBeat> line(seen.begin(), seen.begin() + kWidth);
+         line.front().user = false;
+         seen.insert(seen.begin() + kWidth, line.begin(), line.end());
+       }, true},
   };
   for (const Fault& fault : faults) {
     runs++;
     if (run(fault.most, fault.sent, false, fault.edit) == 0) {
       std::printf("%s: passed, must fail\n", fault.name);
+      wrong++;
+    }
+    if (fault.port && port_failures == 0) {
+      std::printf("%s: passed the port check, must fail it\n", fault.name);
       wrong++;
     }
   }
