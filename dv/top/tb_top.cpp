@@ -125,6 +125,7 @@ class Bench {
         mem.rules.push_back(rule);
       }
     }
+    read_latency_max_ = mem.rd_latency_max;
     mem_.reset(new axi_mem::AxiMem(mem));
     mem_->uninit = garbage_byte;
     model_.garbage = garbage_record;
@@ -348,10 +349,15 @@ class Bench {
     for (int event = kEvOverflow; event <= kEvMaskError; event++) {
       apb_->post(false, reg_counter(event), 0, 0xF, kTagPoll);
     }
+    apb_->post(false, kRegDoneCount, 0, 0xF, kTagPoll);
     apb_->post(false, kRegFrameCount, 0, 0xF, kTagPoll);
   }
 
   void poll_done(const ApbDriver::Transfer& transfer) {
+    if (transfer.addr == kRegDoneCount) {
+      done_count_read(transfer.rdata, cycle_);
+      return;
+    }
     if (transfer.addr == kRegFrameCount) {
       poll_frames_ = transfer.rdata;
       poll_open_ = false;
@@ -382,8 +388,8 @@ class Bench {
       text += std::string(" ") + names[event] + " " + std::to_string(poll_counts_[event]);
     }
     std::printf("  counters last read at cycle %" PRIu64 ", %" PRIu64
-                " cycles before the watchdog:%s, FRAME_COUNT %u\n",
-                poll_cycle_, cycle_ - poll_cycle_, text.c_str(), poll_frames_);
+                " cycles before the watchdog:%s, FRAME_COUNT %u, DONE_COUNT %" PRIu64 "\n",
+                poll_cycle_, cycle_ - poll_cycle_, text.c_str(), poll_frames_, done_count_);
     if (poll_counts_[kEvOverflow] != 0) {
       std::printf("  the input FIFO overflowed before the watchdog: OVERFLOW %u\n",
                   poll_counts_[kEvOverflow]);
@@ -669,7 +675,8 @@ class Bench {
     kTagClear = 2,
     kTagGain = 3,
     kTagZone = 4,
-    kTagPoll = 5
+    kTagPoll = 5,
+    kTagDone = 6
   };
 
   void apb_done(const ApbDriver::Transfer& transfer) {
@@ -702,6 +709,9 @@ class Bench {
         break;
       case kTagPoll:
         poll_done(transfer);
+        break;
+      case kTagDone:
+        done_count_read(transfer.rdata, done_status_cycle_);
         break;
       default:
         results_[transfer.id] = transfer;
@@ -756,14 +766,57 @@ class Bench {
       fail("input FIFO drop reported in an edge without a transfer");
     }
     if (!taken) return;
+    bool user = video_->accepted.back().user;
+    recent_starts_.push_back(user);
+    recent_start_count_ += user;
+    if (recent_starts_.size() > kFifoBeats) {
+      recent_start_count_ -= recent_starts_.front();
+      recent_starts_.pop_front();
+    }
     if (drops == 0) {
       beat_accepted(video_->accepted.back());
+      count_produced(video_->accepted.back());
       return;
     }
     overflow_dropped_++;
     model_.events[kEvOverflow]++;
     if (overflow_dropped_ == 1) first_drop_cycle_ = cycle_;
     last_drop_cycle_ = cycle_;
+  }
+
+  // Pixels that the frame controller makes of each kept beat under the line
+  // rules, padding included, summed over the last FIFO's worth of beats.
+  void count_produced(const VideoBeat& beat) {
+    uint32_t pixels = 0;
+    const Config& cfg = regs_.committed().engine;
+    if (beat.user) {
+      line_.open = true;
+      line_.skip = false;
+      line_.x = 0;
+      line_.y = 0;
+      line_.width = cfg.width;
+      line_.height = cfg.height;
+    }
+    if (line_.skip) {
+      line_.skip = !beat.last;
+    } else if (line_.open) {
+      pixels = 1;
+      bool end = line_.x + 1 >= line_.width;
+      if (beat.last && !end) pixels += line_.width - 1 - line_.x;
+      if (end && !beat.last) line_.skip = true;
+      if (beat.last || end) {
+        line_.x = 0;
+        line_.open = ++line_.y < line_.height;
+      } else {
+        line_.x++;
+      }
+    }
+    produced_.push_back(pixels);
+    produced_sum_ += pixels;
+    if (produced_.size() > kFifoBeats) {
+      produced_sum_ -= produced_.front();
+      produced_.pop_front();
+    }
   }
 
   void beat_accepted(const VideoBeat& beat) {
@@ -776,6 +829,8 @@ class Bench {
       bool held = regs_.hold();
       regs_.commit();
       model_.push_commit(regs_.committed(), held);
+      width_max_ = std::max(width_max_, regs_.committed().engine.width);
+      if (regs_.committed().morph_5x5) kernel_max_ = 5;
       note_commit();
       port_check_.frame_started(regs_.committed().engine.width, regs_.committed().engine.height);
       if (!held) commits_taken_++;
@@ -820,29 +875,51 @@ class Bench {
       starts_seen_++;
       if (commits_unseen_ > 0) commits_unseen_--;
     }
-    if (status & 2) {
-      dones_seen_++;
-      // after a merged status bit the gain belongs to the last frame done
-      uint64_t frame = epoch_first_ + dones_seen_ - 1;
-      if (done_next_ > frame + 1) frame = done_next_ - 1;
-      gain_due_.push_back({cycle_ + 300, frame});
-      poll_due_ = true;
-      if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
-    }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
     } else {
       irq_busy_ = false;
     }
+    // DONE_COUNT is read after the clear, so a frame done in between is
+    // either in the count or sets the status bit again
+    if (status & 2) {
+      dones_seen_++;
+      done_status_cycle_ = cycle_;
+      apb_->post(false, kRegDoneCount, 0, 0xF, kTagDone);
+    }
+  }
+
+  // Frames done since reset, from DONE_COUNT. Each newly counted frame is
+  // done for the mask check from the status read that found FRAME_DONE, and
+  // the gain is read for the last one.
+  void done_count_read(uint32_t value, uint64_t cycle) {
+    uint64_t count = value;
+    uint64_t started = model_.frames_started() - epoch_first_;
+    if (count < done_count_ || count > started) {
+      if (done_count_errors_++ < 5) {
+        fail("DONE_COUNT reads " + std::to_string(value) + " after " +
+             std::to_string(done_count_) + " frames done, " + std::to_string(started) +
+             " started");
+      }
+      return;
+    }
+    if (count == done_count_) return;
+    for (uint64_t frame = done_count_; frame < count; frame++) {
+      if (mask_check_) mask_check_->frame_done(epoch_first_ + frame, cycle);
+    }
+    done_count_ = count;
+    // the gain read 300 clocks on belongs to the last frame done by then
+    uint64_t last = epoch_first_ + count - 1;
+    if (done_next_ > last + 1) last = done_next_ - 1;
+    gain_due_.push_back({cycle_ + 300, last});
+    poll_due_ = true;
   }
 
   VideoCheck video_check_;
   PortFrameCheck port_check_;
   bool port_check_on_ = false;
 
-  // FRAME_DONE has no counter, so two frames that end within a few clocks of
-  // each other set IRQ_STATUS once. The harness notes when the model has each
-  // frame done and allows one lost count per such pair.
+  // when the model has each frame done, for the gain reads
   void track_frame_done() {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
@@ -865,15 +942,6 @@ class Bench {
   std::map<uint64_t, uint64_t> retire_cycles_;
   uint64_t cut_ends_seen_ = 0;
 
-  uint64_t merged_dones() const {
-    uint64_t merged = 0;
-    for (size_t index = 1; index < done_cycles_.size(); index++) {
-      if (done_cycles_[index] - done_cycles_[index - 1] <= kDoneMergeClocks) merged++;
-    }
-    return merged;
-  }
-
-  static constexpr uint64_t kDoneMergeClocks = 32;
   uint64_t retired_next_ = 0;
   uint64_t done_next_ = 0;
   std::vector<uint64_t> done_cycles_;
@@ -1228,6 +1296,24 @@ class Bench {
   uint64_t first_drop_cycle_ = 0;
   uint64_t last_drop_cycle_ = 0;
 
+  // the recovery time's terms
+  static constexpr size_t kFifoBeats = 4096;
+  struct LineState {
+    bool open = false;
+    bool skip = false;
+    uint32_t x = 0;
+    uint32_t y = 0;
+    uint32_t width = 0;
+    uint32_t height = 0;
+  } line_;
+  std::deque<uint32_t> produced_;
+  uint64_t produced_sum_ = 0;
+  std::deque<bool> recent_starts_;
+  uint64_t recent_start_count_ = 0;
+  uint32_t width_max_ = 0;
+  uint32_t kernel_max_ = 3;
+  uint32_t read_latency_max_ = 0;
+
   // good frames after the recovery time
   int64_t tail_first_ = -1;
   uint32_t tail_count_ = 0;
@@ -1264,6 +1350,7 @@ class Bench {
     epoch_first_ = model_.first_frame_of_epoch();
     ended_at_epoch_ = model_.frames_ended();
     starts_seen_ = dones_seen_ = 0;
+    done_count_ = 0;
     retired_next_ = done_next_ = epoch_first_;
     done_cycles_.clear();
     commits_taken_ = 0;
@@ -1285,7 +1372,7 @@ class Bench {
   bool drain();
   void overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number);
   void run_tail(uint32_t first);
-  uint64_t recovery_clocks(uint32_t width, uint32_t height) const;
+  uint64_t recovery_clocks() const;
   void check_recovered(uint64_t idle);
   void check_tail();
   void check_line_rate();
@@ -1384,6 +1471,9 @@ class Bench {
   bool irq_busy_ = false;
   uint64_t starts_seen_ = 0;
   uint64_t dones_seen_ = 0;
+  uint64_t done_count_ = 0;
+  uint64_t done_count_errors_ = 0;
+  uint64_t done_status_cycle_ = 0;
   uint64_t commits_taken_ = 0;
   uint64_t commits_unseen_ = 0;
   uint64_t epoch_first_ = 0;
@@ -1671,68 +1761,77 @@ void Bench::run_tail(uint32_t first) {
   tail_count_ = static_cast<uint32_t>(std::stoul(words[0]));
   VideoTiming timing = timing_;
   timing.line_clocks = 0;
-  int64_t idle = -1;
   for (const auto& item : CaseFile::pairs(test_.get("tail").substr(words[0].size()))) {
     uint32_t value = static_cast<uint32_t>(std::stoul(item.second));
     if (item.first == "hblank") {
       timing.hblank = value;
     } else if (item.first == "vblank") {
       timing.vblank_lines = value;
-    } else if (item.first == "idle") {
-      idle = value;
     } else {
-      fail("tail takes a number of frames, hblank, vblank and idle: " + test_.get("tail"));
+      fail("tail takes a number of frames, hblank and vblank: " + test_.get("tail"));
     }
   }
   if (tail_count_ < 4) fail("tail needs at least four frames");
 
   if (!wait_for([this] { return video_->idle(); }, max_cycles_, "the case's own frames")) return;
-  const FrameConfig& cfg = regs_.committed();
-  uint64_t clocks = idle >= 0 ? static_cast<uint64_t>(idle)
-                              : recovery_clocks(cfg.engine.width, cfg.engine.height);
+  uint64_t clocks = recovery_clocks();
   uint64_t until = cycle_ + clocks;
   if (!wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the recovery time")) {
     return;
   }
   check_recovered(clocks);
 
+  // a frame left open by dropped beats ends at the tail's start of frame, and
+  // the recovery time counts again from there
+  uint64_t started = model_.frames_started() - epoch_first_;
+  size_t sent = video_->accepted.size();
   tail_first_ = static_cast<int64_t>(model_.frames_started());
-  tail_height_ = cfg.engine.height;
+  tail_height_ = regs_.committed().engine.height;
   tail_drops_before_ = overflow_dropped_;
   video_->clear_idle();
   for (uint32_t index = 0; index < tail_count_; index++) {
     video_->push_frame(next_frame(first + index), timing, {});
   }
+  if (!wait_for([this, sent] { return video_->accepted.size() > sent; }, 100, "the tail")) return;
+  uint64_t again = recovery_clocks();
+  uint64_t from = cycle_;
+  if (wait_for([this, started] { return done_count_ >= started; }, again,
+               "every frame before the tail to be done")) {
+    std::printf("  frames before the tail done %" PRIu64 " clocks after its start of frame,"
+                " within %" PRIu64 "\n", cycle_ - from, again);
+  }
 }
 
-// generous until the specification gives the recovery time
-uint64_t Bench::recovery_clocks(uint32_t width, uint32_t height) const {
-  (void)height;
-  return 4096 + 4 * (8 * static_cast<uint64_t>(width) + 2000);
+// T = P + F * D of the specification's completion with the input idle, with P
+// and F taken from the input as it stands
+uint64_t Bench::recovery_clocks() const {
+  uint64_t per_frame = (4ull * kernel_max_ + 2) * width_max_ + read_latency_max_ + 3000;
+  uint64_t frames = 4 + recent_start_count_;
+  return produced_sum_ + frames * per_frame;
 }
 
-// at the end of the recovery time every frame started is done and neither
-// AXI manager has a transfer open
+// at the end of the recovery time every frame that has ended is done, and
+// neither AXI manager has a transaction open
 void Bench::check_recovered(uint64_t idle) {
   model_.advance();
   compare_output();
-  uint32_t frame_count = read(kRegFrameCount);
+  done_count_read(read(kRegDoneCount), cycle_);
   uint64_t started = model_.frames_started() - epoch_first_;
-  uint64_t done = dones_seen_ + merged_dones();
+  uint64_t ended = model_.frames_ended() - ended_at_epoch_;
   bool model_port = mem_->idle() && !top_->m_axi_model_arvalid && !top_->m_axi_model_awvalid &&
                     !top_->m_axi_model_wvalid;
   bool mask_port = mask_port_->idle() && !top_->m_axi_mask_awvalid && !top_->m_axi_mask_wvalid;
-  std::printf("  after %" PRIu64 " idle clocks: FRAME_COUNT %u, frames started %" PRIu64
-              ", done %" PRIu64 ", model port %s, mask port %s, output beats owed %zu\n",
-              idle, frame_count, started, done, model_port ? "idle" : "busy",
-              mask_port ? "idle" : "busy", model_.out.size());
-  if (done < started || dones_seen_ > started) {
-    fail("not recovered after the idle time: " + std::to_string(done) + " of " +
-         std::to_string(started) + " frames done");
+  std::printf("  after %" PRIu64 " idle clocks (P %" PRIu64 ", F %" PRIu64 "): frames started %"
+              PRIu64 ", ended %" PRIu64 ", DONE_COUNT %" PRIu64 ", model port %s, mask port %s\n",
+              idle, produced_sum_, 4 + recent_start_count_, started, ended, done_count_,
+              model_port ? "idle" : "busy", mask_port ? "idle" : "busy");
+  if (done_count_ != ended) {
+    fail("not recovered after the idle time: DONE_COUNT " + std::to_string(done_count_) +
+         " for " + std::to_string(ended) + " frames ended");
   }
   if (!model_port) fail("not recovered after the idle time: model port busy");
   if (!mask_port) fail("not recovered after the idle time: mask port busy");
-  if (port_check_on_) port_check_.sync();
+  if (port_check_on_ && started == ended) port_check_.sync();
 }
 
 void Bench::check_tail() {
@@ -1758,16 +1857,16 @@ bool Bench::drain() {
       compare_output();
       done = done && !model_.beats_pending() && video_check_.settled(observed_, model_.out) &&
              observed_.empty() && !model_.writes_pending() &&
-             dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
+             done_count_ >= model_.frames_ended() - ended_at_epoch_;
     }
     return done;
   };
   if (!wait_for(quiet, max_cycles_, "the block to drain")) {
     std::printf("  not drained: video %d memory %d apb %d irq %d, model beats %d out %zu seen %zu"
-                " writes %d, FRAME_DONE %" PRIu64 " of %" PRIu64 "\n",
+                " writes %d, DONE_COUNT %" PRIu64 " of %" PRIu64 "\n",
                 !video_->idle(), !mem_->idle(), apb_->busy(), irq_busy_,
                 model_.beats_pending(), model_.out.size(), observed_.size(),
-                model_.writes_pending(), dones_seen_, model_.frames_ended() - ended_at_epoch_);
+                model_.writes_pending(), done_count_, model_.frames_ended() - ended_at_epoch_);
     return false;
   }
   uint64_t beats = sink_->beats;
@@ -1829,18 +1928,20 @@ void Bench::final_checks() {
   }
   if (compare) {
     uint64_t ended = model_.frames_ended() - ended_at_epoch_;
-    uint64_t merged = merged_dones();
-    if (merged) {
-      std::printf("  FRAME_DONE seen %" PRIu64 " times for %" PRIu64 " frames, %" PRIu64
-                  " frames done within %" PRIu64 " clocks of the one before\n",
-                  dones_seen_, ended, merged, kDoneMergeClocks);
+    std::printf("  DONE_COUNT %" PRIu64 " for %" PRIu64 " frames ended, FRAME_DONE seen %" PRIu64
+                " times\n", done_count_, ended, dones_seen_);
+    if (done_count_ != ended) {
+      fail("DONE_COUNT " + std::to_string(done_count_) + ", model " + std::to_string(ended) +
+           " frames");
     }
-    if (dones_seen_ > ended || dones_seen_ + merged < ended) {
-      fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times, model " +
-           std::to_string(ended) + " frames");
+    if (dones_seen_ > done_count_ || (ended > 0 && dones_seen_ == 0)) {
+      fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times for " +
+           std::to_string(done_count_) + " frames done");
     }
+    // starts a few clocks apart set the status bit once; FRAME_COUNT above
+    // counts every one
     uint64_t started = model_.frames_started() - epoch_first_;
-    if (starts_seen_ != started) {
+    if (starts_seen_ > started || (started > 0 && starts_seen_ == 0)) {
       fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " + std::to_string(started));
     }
   }
@@ -2085,7 +2186,10 @@ void Bench::check_registers() {
   access(true, kRegFrameSize, 0x0FFF0FFF, 0xC);
   uint32_t size = read(kRegFrameSize);
   if (size != regs_.read(kRegFrameSize)) fail("FRAME_SIZE strobes and clamp");
-  for (uint32_t addr : {0x01Cu, 0x03Cu, 0x10Cu, 0x1FCu, 0x244u, 0xFFCu}) {
+  if (read(kRegDoneCount) != 0) fail("DONE_COUNT reset value");
+  access(true, kRegDoneCount, 0xFFFFFFFFu);
+  if (read(kRegDoneCount) != 0) fail("DONE_COUNT changed by a write");
+  for (uint32_t addr : {0x03Cu, 0x10Cu, 0x1FCu, 0x244u, 0xFFCu}) {
     ApbDriver::Transfer transfer = access(false, addr);
     if (!transfer.error || transfer.rdata != 0) fail("unmapped read did not fail");
   }

@@ -18,6 +18,7 @@ enum RegOffset : uint32_t {
   kRegIrqStatus = 0x010,
   kRegIrqEnable = 0x014,
   kRegGain = 0x018,
+  kRegDoneCount = 0x01C,
   kRegFrameSize = 0x040,
   kRegMode = 0x044,
   kRegLearn = 0x048,
@@ -161,7 +162,8 @@ class RegModel {
     addr &= 0xFFC;
     if (fields_.count(addr)) return true;
     if (addr == kRegId || addr == kRegVersion || addr == kRegFrameCount ||
-        addr == kRegIrqStatus || addr == kRegIrqEnable || addr == kRegGain)
+        addr == kRegIrqStatus || addr == kRegIrqEnable || addr == kRegGain ||
+        addr == kRegDoneCount)
       return true;
     if (addr >= kRegCounters && addr <= kRegCounters + 0x1C) return true;
     if (addr >= kRegZoneCount && addr <= kRegZoneFrame) return true;
