@@ -206,10 +206,7 @@ class Bench {
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
-    model_.on_retire = [this](uint64_t frame) {
-      retired_next_ = frame + 1;
-      retire_cycles_[frame] = cycle_;
-    };
+    model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
     hook_video_check();
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
@@ -924,27 +921,12 @@ class Bench {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
            (model_.out.empty() || model_.out.front().frame > done_next_)) {
-      // the end of a cut frame's output is found only at the next frame's
-      // first beat, so it and the frames without beats behind it are done
-      // from its last beat on, once their writes were answered
-      uint64_t cycle = cycle_;
-      int64_t cut = video_check_.cut_done_frame();
-      if (cut >= 0 && static_cast<int64_t>(done_next_) >= cut &&
-          video_check_.cut_frames_ended() != cut_ends_seen_) {
-        cycle = std::max(video_check_.cut_done_cycle(), retire_cycles_[done_next_]);
-      }
-      done_cycles_.push_back(cycle);
       done_next_++;
     }
-    cut_ends_seen_ = video_check_.cut_frames_ended();
   }
-
-  std::map<uint64_t, uint64_t> retire_cycles_;
-  uint64_t cut_ends_seen_ = 0;
 
   uint64_t retired_next_ = 0;
   uint64_t done_next_ = 0;
-  std::vector<uint64_t> done_cycles_;
 
   // chroma drift from the stored records
 
@@ -1352,7 +1334,11 @@ class Bench {
     starts_seen_ = dones_seen_ = 0;
     done_count_ = 0;
     retired_next_ = done_next_ = epoch_first_;
-    done_cycles_.clear();
+    line_ = LineState();
+    produced_.clear();
+    produced_sum_ = 0;
+    recent_starts_.clear();
+    recent_start_count_ = 0;
     commits_taken_ = 0;
     commits_unseen_ = 0;
     read_frames_ = 0;

@@ -69,7 +69,6 @@ class VideoCheck {
                       seen.last, padding_ ? kPaddingData : want.data, want.user, want.last);
         fail(text);
       }
-      last_cycle_ = seen.cycle;
       if (on_beat) on_beat(seen, want);
       observed.pop_front();
       expected.pop_front();
@@ -93,10 +92,6 @@ class VideoCheck {
 
   uint64_t errors() const { return errors_; }
   uint64_t cut_frames() const { return cut_frames_; }
-  // the last cut frame whose end was found, and the cycle of its last beat
-  int64_t cut_done_frame() const { return cut_done_frame_; }
-  uint64_t cut_done_cycle() const { return cut_done_cycle_; }
-  uint64_t cut_frames_ended() const { return cut_frames_ended_; }
 
  private:
   static bool same_beat(const StreamBeat& seen, const OutBeat& want) {
@@ -139,9 +134,6 @@ class VideoCheck {
   void drop_cut_frame(std::deque<OutBeat>& expected) {
     uint64_t frame = expected.front().frame;
     while (!expected.empty() && expected.front().frame == frame) expected.pop_front();
-    cut_done_frame_ = static_cast<int64_t>(frame);
-    cut_done_cycle_ = last_cycle_;
-    cut_frames_ended_++;
     padding_ = false;
     closed_ = false;
   }
@@ -151,10 +143,6 @@ class VideoCheck {
   bool closed_ = false;
   uint64_t errors_ = 0;
   uint64_t cut_frames_ = 0;
-  int64_t cut_done_frame_ = -1;
-  uint64_t cut_done_cycle_ = 0;
-  uint64_t cut_frames_ended_ = 0;
-  uint64_t last_cycle_ = 0;
 };
 
 }  // namespace egb
