@@ -291,14 +291,18 @@ Testbenches
        limits; the mask checker fed with the model's own writes (must pass)
        and with nine planted faults (each must fail)
    * - ``test-video-check``
-     - output stream checker
-     - the harness's stream comparison on made-up frames: every even prefix
-       of a cut frame, up to its longest, with and without a next frame
-       whose first beat equals the cut frame's, must pass, and nine planted
-       faults must fail (a prefix past the longest, a whole extra line, a
-       wrong value, an odd prefix, a pixel after the padding, ``tlast``
-       missing on the completion, ``tuser`` inside the cut frame, a line
-       after the completion and a short complete frame)
+     - output stream checkers
+     - the harness's stream comparison and its output port check on made-up
+       frames: every even prefix of a cut frame, up to its longest, with and
+       without a next frame whose first beat equals the cut frame's, must
+       pass both, and 14 planted faults must fail the comparison (a prefix
+       past the longest, a whole extra line, a wrong value, an odd prefix, a
+       pixel after the padding, ``tlast`` missing on the completion,
+       ``tuser`` inside the cut frame, ``tuser`` inside a line, ``tlast`` one
+       beat early, a line one beat short, a frame without ``tuser``, a line
+       after the completion, a short complete frame and a complete frame
+       with a line too many). The eight of them that break the frame
+       structure must also fail the port check
    * - ``test-mask-scipy``
      - whole block
      - the ``top_mask_*`` cases with the morphology input and the written
@@ -324,10 +328,7 @@ followed by padding beats (Y = 64, C = 512) to the end of the open line.
 Every beat sent must equal the model's, and the cut frame's output ends
 where the next frame's ``tuser`` appears, which no later line of the cut
 frame carries. Bypass frames must match their input pixels, with padding
-as video black and the completion of a cut line. A cut frame and the frames
-without output behind it count as done from the cut frame's last beat on,
-once their writes were answered, for the allowance of merged FRAME_DONE
-bits. The harness option
+as video black and the completion of a cut line. The harness option
 ``--video input`` (``run_cases.py --video input`` or the case key
 ``video: input``) compares model frames with their input pixels instead,
 the stream of the block before the blender was connected.
@@ -345,9 +346,9 @@ requires every mask response of a frame before its FRAME_DONE. A burst
 belongs to the oldest open model frame whose mask image or tile table holds
 its first word and has not yet been written there, but never to a cut frame
 past the last line that its morphology could send, nor to a cut frame that
-could send nothing. A frame whose FRAME_DONE the count leaves out after a
-merged bit is compared once the block has drained, without the FRAME_DONE
-timing check. A cut frame passes when its writes equal those of some prefix
+could send nothing. Every frame counts as done for these checks at the
+status read that found its FRAME_DONE, and the rise of DONE_COUNT tells how
+many frames that read stands for. A cut frame passes when its writes equal those of some prefix
 of the frame that ends within the pixels the morphology could send, that is those whose every input within
 ``2k-2`` rows and columns arrived (the shadow window needs one more, so the
 bound is loose by a row with the classifier in the chain). A frame still in flight at a reset is not
@@ -373,15 +374,7 @@ with a bypass frame in it its lines are counted as unmatched and not checked.
 A case can set ``line_rate: report`` to print the figure without failing on
 it, and no case in the suite does.
 
-A case with ``overflow`` blocks the output from an idle block on and sends
-frames until the input FIFO overflows. Once the block has stopped taking
-beats every further beat is dropped, so the harness gives the model every
-beat except the last N sent, where N is the rise of the OVERFLOW counter over
-the window, and then compares the stream, records and counters as usual. The
-count is taken from the block, so it is checked only through the stream: a
-wrong count, or drops that are not the last beats sent, show as a mismatch.
-
-While a case runs, the harness reads the eight event counters and
+While a case runs, the harness reads the eight event counters, DONE_COUNT and
 FRAME_COUNT after every FRAME_DONE and every 10,000 clocks (case key
 ``counter_poll``, 0 leaves only the reads after FRAME_DONE). It prints the
 first poll that finds OVERFLOW above zero. Once a watchdog has stopped the
@@ -442,7 +435,8 @@ start state of every flop and memory and the memory and output timing draws.
 Its first run, over the 25 cases of that time and seeds 1 to 24, passed 524
 of 600 runs. Seeds 6, 9 and 16 stopped every case on the register file's
 reset assertion, which was then fixed in its checker, and ``top_cut_stress``
-from seed 4 ended two frames 3 clocks apart, which the harness now allows. A
+from seed 4 ended two frames 3 clocks apart, which set FRAME_DONE once and
+are now counted with DONE_COUNT. A
 second run over 33 cases, leaving out ``top_seq_alias_255``,
 ``top_seq_alias_511`` and ``top_blank_min_64x32`` for their length, was
 stopped after seeds 1 to 9 for lack of time. Every run passed except the
@@ -516,8 +510,9 @@ were made before the mask chain was connected at the top.
        cover it: bit exact, no overflow
    * - ``top_out_overflow``
      - the output blocked while three 128x64 frames are sent, so the input
-       FIFO overflows and the last frame kept is cut: bit exact with the
-       dropped beats taken from the model's input
+       FIFO overflows and the frame that lost beats is cut by the next: bit
+       exact with the probe's dropped beats taken from the model's input,
+       then the recovery time and four good frames
    * - ``top_out_cut_chain_full``
      - 640x32 frames cut at the first pixel, the middle, the last pixel and
        the end of a line and by a start of frame in mid-line, while the
@@ -532,8 +527,9 @@ were made before the mask chain was connected at the top.
    * - ``top_gate_blender_runs``, ``top_gate_blender_runs6``
      - the same with runs of four short frames after every wide frame, and
        with runs of five and six, each with a 12,000-clock pause, below the
-       FRAME_DONE wait of about 7W clocks, so the input FIFO overflows (both
-       listed in the known failures)
+       FRAME_DONE wait of about 7W clocks, so the input FIFO overflows: bit
+       exact with the dropped beats, then the recovery time and four good
+       frames
    * - ``top_bypass_cut_stall``
      - a bypass frame cut in mid-line while ``m_axis_video_tready`` is held
        low for 2,000 and 3,000 clocks from just before the cut, so the output
@@ -697,6 +693,69 @@ rectangle, frame by frame. The mask is not yet on a port, so the counts come
 from the block model's per-pixel results, whose records the harness compares
 with the block's bit for bit. Every frame of the range must have been
 processed in full, or the check fails.
+
+Input overflow
+~~~~~~~~~~~~~~
+
+The top-level build binds a probe module into the frame controller. In every
+clock in which ``overflow_d`` is high, the clock in which a transferred beat
+is dropped because the input FIFO is full (Video streams and frames, Input
+FIFO and overflow), it calls the harness through DPI-C. The harness then
+leaves the beat transferred in that clock out of the block model's input and
+adds one to the expected OVERFLOW. A frame with dropped beats is therefore
+compared bit for bit like every other frame, on the stream, the records, the
+mask and tile writes and the zone counts, and no case restarts the model from
+the memory image. OVERFLOW is compared with the probe's count in every case,
+including those without the model comparison, and a probe call in a clock
+without a transfer fails the case. A netlist has no frame controller to bind
+to, so a gate-level run that overflows fails on OVERFLOW.
+
+A case with ``overflow`` blocks the output from an idle block on and sends
+frames until the input FIFO overflows. The rise of OVERFLOW over the window
+must equal the beats that the probe saw dropped, and must not be zero.
+
+A case with ``tail: N hblank=H vblank=V`` follows its own frames with the
+input idle for the recovery time, and then with N good frames (at least
+four) of the case's size at the given blanking. The recovery time is
+``T = P + F * D`` of Video streams and frames, Completion with the input
+idle, counted from the last transferred beat. ``P`` is the sum of the pixels
+that the frame controller makes of each of the last 4,096 kept beats under
+the line rules, padding included. ``F`` is four more than the starts of
+frame among the last 4,096 transferred beats, and ``D`` takes the largest
+width, morphology kernel and read latency of the run. At the end of ``T``
+DONE_COUNT must equal the number of frames that the model has ended, and
+neither AXI manager may have a transaction open: the harness's memories
+hold no request, data or response, and no valid is high. A frame left open
+by dropped beats ends at the tail's first start of frame, and every frame
+before the tail must then be done within ``T`` counted again from that start.
+The good frames must not overflow the FIFO, and every one of them must reach
+the output whole and match the model. Every case that overflows has a tail
+and ``mask: check``.
+
+A case with a tail, or with ``port_check: 1``, also checks the output port
+without the model. Every frame starts with ``tuser`` on the first beat of a
+line, every line has exactly the frame's width with ``tlast`` on its last beat
+and on no other, and a frame has its height in lines, or fewer when the next
+frame's ``tuser`` follows, which is the rule for cut frames (Video streams and
+frames, Output stream). There are never more output frames than frames
+started. A cut frame that sends no beat leaves no trace at the port, so the
+check follows a change of frame size only where every started frame is done.
+``test-video-check`` runs it on the same made-up streams as the model
+comparison.
+
+Frame done
+~~~~~~~~~~
+
+Frames that end a few clocks apart set FRAME_DONE in IRQ_STATUS once, so the
+harness counts frames done with DONE_COUNT. After every status read that
+finds FRAME_DONE it clears the bit and only then reads DONE_COUNT, so a frame
+done between the two accesses is either in the count or sets the bit again.
+Every counter poll reads DONE_COUNT as well. The count must never fall or
+exceed the frames started, the run drains only once it has reached the
+frames that the model has ended, and at the end it must equal them exactly.
+Each status read that finds FRAME_DONE must stand for at least one frame
+counted. FRAME_START merges in the same way and is only bounded by the
+model's starts, and FRAME_COUNT gives their exact number.
 
 Absorption time
 ~~~~~~~~~~~~~~~
