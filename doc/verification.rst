@@ -726,7 +726,7 @@ four) of the case's size at the given blanking. The recovery time is
 idle, counted from the last transferred beat. ``P`` is the sum of the pixels
 that the frame controller makes of each of the last 4,096 kept beats under
 the line rules, padding included. ``F`` is four more than the starts of
-frame among the last 4,096 transferred beats, and ``D`` takes the largest
+frame among those beats, and ``D`` takes the largest
 width, morphology kernel and read latency of the run. At the end of ``T``
 DONE_COUNT must equal the number of frames that the model has ended, and
 neither AXI manager may have a transaction open: the harness's memories

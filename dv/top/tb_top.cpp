@@ -763,13 +763,6 @@ class Bench {
       fail("input FIFO drop reported in an edge without a transfer");
     }
     if (!taken) return;
-    bool user = video_->accepted.back().user;
-    recent_starts_.push_back(user);
-    recent_start_count_ += user;
-    if (recent_starts_.size() > kFifoBeats) {
-      recent_start_count_ -= recent_starts_.front();
-      recent_starts_.pop_front();
-    }
     if (drops == 0) {
       beat_accepted(video_->accepted.back());
       count_produced(video_->accepted.back());
@@ -782,7 +775,8 @@ class Bench {
   }
 
   // Pixels that the frame controller makes of each kept beat under the line
-  // rules, padding included, summed over the last FIFO's worth of beats.
+  // rules, padding included, and starts of frame, over the last FIFO's worth
+  // of kept beats.
   void count_produced(const VideoBeat& beat) {
     uint32_t pixels = 0;
     const Config& cfg = regs_.committed().engine;
@@ -810,9 +804,13 @@ class Bench {
     }
     produced_.push_back(pixels);
     produced_sum_ += pixels;
+    recent_starts_.push_back(beat.user);
+    recent_start_count_ += beat.user;
     if (produced_.size() > kFifoBeats) {
       produced_sum_ -= produced_.front();
       produced_.pop_front();
+      recent_start_count_ -= recent_starts_.front();
+      recent_starts_.pop_front();
     }
   }
 
