@@ -827,7 +827,9 @@ class Bench {
       width_max_ = std::max(width_max_, regs_.committed().engine.width);
       if (regs_.committed().morph_5x5) kernel_max_ = 5;
       note_commit();
-      port_check_.frame_started(regs_.committed().engine.width, regs_.committed().engine.height);
+      if (port_check_on_) {
+        port_check_.frame_started(regs_.committed().engine.width, regs_.committed().engine.height);
+      }
       if (!held) commits_taken_++;
       commits_unseen_++;
     }
