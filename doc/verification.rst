@@ -504,10 +504,13 @@ were made before the mask chain was connected at the top.
      - a frame with a model reset cut in line 1 under late write responses,
        so the next frame waits for the fence while line 0 is reported
    * - ``top_blank_min_64x32``, ``top_blank_min_3840x32``
-     - the minimum blanking of the specification at a read latency that
-       makes the frame overhead equal to it (3 clocks after every line, 135
-       clocks): 300 frames of 64x32 with the input held level, and 3 frames
-       of 3840x32, without overflow and bit exact
+     - 3 clocks after every line, no vertical blanking and a 135-clock read
+       latency, the minimum before the denoise blender was connected and now
+       below the post-engine chain's table: 300 frames of 64x32 and 3 frames
+       of 3840x32. The input FIFO overflows, every frame is bit exact with
+       the dropped beats, and the recovery time and four good frames follow.
+       The 64x32 case also requires the input held level, which it fails
+       (listed in the known failures)
    * - ``top_out_stall_128x64``, ``top_out_stall_640x32``
      - 30% random ``m_axis_video_tready`` deassertion over 40 frames of
        128x64, and over 5 frames of 640x32 with the 5x5 morphology and 30%

@@ -779,8 +779,8 @@ class Bench {
   // of kept beats.
   void count_produced(const VideoBeat& beat) {
     uint32_t pixels = 0;
-    const Config& cfg = regs_.committed().engine;
     if (beat.user) {
+      Config cfg = regs_.committed().engine;
       line_.open = true;
       line_.skip = false;
       line_.x = 0;
