@@ -263,7 +263,9 @@ Testbenches
        backpressure on the model port and on both managers, overflow and output rate figures, and the minimum
        blanking over 12 frames of 3840x32, over 8 frames with vertical
        blanking only at a 480-clock read latency, and over 300 frames of
-       64x32 with vertical blanking only
+       64x32 with vertical blanking only. Every case that overflows is
+       compared bit for bit with the dropped beats and ends with the
+       recovery time and four good frames
    * - ``blank-sweep``
      - whole block
      - every ``*_blank_chain_*`` case run again with one line of vertical
