@@ -740,7 +740,10 @@ by dropped beats ends at the tail's first start of frame, and every frame
 before the tail must then be done within ``T`` counted again from that start.
 The good frames must not overflow the FIFO, and every one of them must reach
 the output whole and match the model. Every case that overflows has a tail
-and ``mask: check``.
+and ``mask: check``. The read latency of ``stress_const_2000_fo8`` (720
+clocks) is beyond the 480 for which the specification states ``T``, and the
+harness applies the formula with it all the same. Its good frames have lines
+of 6,240 clocks, so that the fetch keeps up at that latency.
 
 A case with a tail, or with ``port_check: 1``, also checks the output port
 without the model. Every frame starts with ``tuser`` on the first beat of a
