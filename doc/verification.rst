@@ -738,6 +738,9 @@ neither AXI manager may have a transaction open: the harness's memories
 hold no request, data or response, and no valid is high. A frame left open
 by dropped beats ends at the tail's first start of frame, and every frame
 before the tail must then be done within ``T`` counted again from that start.
+Such a frame may hold its last output lines until then, so the output
+watchdog is paused from the end of the case's own frames to the tail's first
+beat.
 The good frames must not overflow the FIFO, and every one of them must reach
 the output whole and match the model. Every case that overflows has a tail
 and ``mask: check``. The read latency of ``stress_const_2000_fo8`` (720

@@ -425,6 +425,12 @@ class Bench {
   // fails in clocks
   void check_progress() {
     if (in_reset_ || progress_limit_ == 0 || timed_out_) return;
+    // a frame left open by dropped beats may hold its last lines until the
+    // tail's start of frame ends it
+    if (recovery_wait_) {
+      progress_clocks_ = 0;
+      return;
+    }
     if (sink_->beats != progress_beats_ || model_.out.empty()) {
       progress_beats_ = sink_->beats;
       progress_clocks_ = 0;
@@ -1302,6 +1308,7 @@ class Bench {
   uint64_t tail_frames_out_ = 0;
   uint64_t tail_drops_before_ = 0;
   uint32_t tail_height_ = 0;
+  bool recovery_wait_ = false;
 
   // reset
 
@@ -1762,9 +1769,9 @@ void Bench::run_tail(uint32_t first) {
   if (!wait_for([this] { return video_->idle(); }, max_cycles_, "the case's own frames")) return;
   uint64_t clocks = recovery_clocks();
   uint64_t until = cycle_ + clocks;
-  if (!wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the recovery time")) {
-    return;
-  }
+  recovery_wait_ = true;
+  bool waited = wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the recovery time");
+  if (!waited) return;
   check_recovered(clocks);
 
   // a frame left open by dropped beats ends at the tail's start of frame, and
@@ -1778,7 +1785,10 @@ void Bench::run_tail(uint32_t first) {
   for (uint32_t index = 0; index < tail_count_; index++) {
     video_->push_frame(next_frame(first + index), timing, {});
   }
-  if (!wait_for([this, sent] { return video_->accepted.size() > sent; }, 100, "the tail")) return;
+  bool started_tail =
+      wait_for([this, sent] { return video_->accepted.size() > sent; }, 100, "the tail");
+  recovery_wait_ = false;
+  if (!started_tail) return;
   uint64_t again = recovery_clocks();
   uint64_t from = cycle_;
   if (wait_for([this, started] { return done_count_ >= started; }, again,
