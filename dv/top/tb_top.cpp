@@ -20,6 +20,7 @@
 #include "egb_top_model.h"
 #include "mask_check.h"
 #include "mask_port.h"
+#include "port_frame_check.h"
 #include "scene_file.h"
 #include "stream_sink.h"
 #include "verilated.h"
@@ -28,6 +29,16 @@
 #include "verilated_cov.h"
 #endif
 #include "video_source.h"
+
+// called by the probe bound into the frame controller, once for every beat
+// that the input FIFO drops
+extern "C" void egb_overflow_drop();
+
+namespace {
+uint64_t probe_drops = 0;
+}
+
+void egb_overflow_drop() { probe_drops++; }
 
 namespace egb {
 namespace {
@@ -114,6 +125,7 @@ class Bench {
         mem.rules.push_back(rule);
       }
     }
+    read_latency_max_ = mem.rd_latency_max;
     mem_.reset(new axi_mem::AxiMem(mem));
     mem_->uninit = garbage_byte;
     model_.garbage = garbage_record;
@@ -153,8 +165,11 @@ class Bench {
     sink.tlast = &top_->m_axis_video_tlast;
     sink_.reset(new StreamSink(sink, seed * 13 + 5));
     sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
+    port_check_on_ = test.has("tail") || test.number("port_check", 0) != 0;
+    port_check_.fail = [this](const std::string& text) { fail(text); };
     sink_->on_beat = [this](const StreamBeat& beat) {
       observed_.push_back(beat);
+      if (port_check_on_) port_check_.beat(beat);
       dump_video(true, beat.data, beat.user, beat.last);
       // kept without the model comparison too, for the blanking sweep
       if (beat.user) {
@@ -191,10 +206,7 @@ class Bench {
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
 
-    model_.on_retire = [this](uint64_t frame) {
-      retired_next_ = frame + 1;
-      retire_cycles_[frame] = cycle_;
-    };
+    model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
     hook_video_check();
     if (test.has("accuracy")) hook_accuracy();
     if (test.has("bypass_idle")) hook_bypass();
@@ -275,10 +287,8 @@ class Bench {
     apb_->before_edge();
     size_t accepted = video_->accepted.size();
     video_->before_edge();
-    if (video_->accepted.size() != accepted) {
-      block_output(video_->accepted.back());
-      beat_accepted(video_->accepted.back());
-    }
+    bool taken = video_->accepted.size() != accepted;
+    if (taken) block_output(video_->accepted.back());
     if (block_left_ > 0 && --block_left_ == 0) sink_->blocked = false;
     if (sink_->beats != block_beats_) {
       block_beats_ = sink_->beats;
@@ -305,6 +315,7 @@ class Bench {
     context_->timeInc(1);
     cycle_++;
 
+    settle_input_beat(taken);
     apb_->after_edge();
     video_->after_edge();
     sink_->after_edge();
@@ -335,10 +346,15 @@ class Bench {
     for (int event = kEvOverflow; event <= kEvMaskError; event++) {
       apb_->post(false, reg_counter(event), 0, 0xF, kTagPoll);
     }
+    apb_->post(false, kRegDoneCount, 0, 0xF, kTagPoll);
     apb_->post(false, kRegFrameCount, 0, 0xF, kTagPoll);
   }
 
   void poll_done(const ApbDriver::Transfer& transfer) {
+    if (transfer.addr == kRegDoneCount) {
+      done_count_read(transfer.rdata, cycle_);
+      return;
+    }
     if (transfer.addr == kRegFrameCount) {
       poll_frames_ = transfer.rdata;
       poll_open_ = false;
@@ -369,8 +385,8 @@ class Bench {
       text += std::string(" ") + names[event] + " " + std::to_string(poll_counts_[event]);
     }
     std::printf("  counters last read at cycle %" PRIu64 ", %" PRIu64
-                " cycles before the watchdog:%s, FRAME_COUNT %u\n",
-                poll_cycle_, cycle_ - poll_cycle_, text.c_str(), poll_frames_);
+                " cycles before the watchdog:%s, FRAME_COUNT %u, DONE_COUNT %" PRIu64 "\n",
+                poll_cycle_, cycle_ - poll_cycle_, text.c_str(), poll_frames_, done_count_);
     if (poll_counts_[kEvOverflow] != 0) {
       std::printf("  the input FIFO overflowed before the watchdog: OVERFLOW %u\n",
                   poll_counts_[kEvOverflow]);
@@ -409,6 +425,12 @@ class Bench {
   // fails in clocks
   void check_progress() {
     if (in_reset_ || progress_limit_ == 0 || timed_out_) return;
+    // a frame left open by dropped beats may hold its last lines until the
+    // tail's start of frame ends it
+    if (recovery_wait_) {
+      progress_clocks_ = 0;
+      return;
+    }
     if (sink_->beats != progress_beats_ || model_.out.empty()) {
       progress_beats_ = sink_->beats;
       progress_clocks_ = 0;
@@ -656,7 +678,8 @@ class Bench {
     kTagClear = 2,
     kTagGain = 3,
     kTagZone = 4,
-    kTagPoll = 5
+    kTagPoll = 5,
+    kTagDone = 6
   };
 
   void apb_done(const ApbDriver::Transfer& transfer) {
@@ -689,6 +712,9 @@ class Bench {
         break;
       case kTagPoll:
         poll_done(transfer);
+        break;
+      case kTagDone:
+        done_count_read(transfer.rdata, done_status_cycle_);
         break;
       default:
         results_[transfer.id] = transfer;
@@ -733,11 +759,68 @@ class Bench {
     std::fwrite(&word, 4, 1, video_dump_);
   }
 
-  void beat_accepted(const VideoBeat& beat) {
-    if (holding_) {
-      held_beats_.push_back(beat);
+  // The probe fires in the edge that transfers a dropped beat. That beat is
+  // left out of the model's input, and the block model sees the stream that
+  // the frame controller reads from the FIFO.
+  void settle_input_beat(bool taken) {
+    uint64_t drops = probe_drops - probe_seen_;
+    probe_seen_ = probe_drops;
+    if (drops > (taken ? 1u : 0u) && probe_errors_++ < 5) {
+      fail("input FIFO drop reported in an edge without a transfer");
+    }
+    if (!taken) return;
+    if (drops == 0) {
+      beat_accepted(video_->accepted.back());
+      count_produced(video_->accepted.back());
       return;
     }
+    overflow_dropped_++;
+    model_.events[kEvOverflow]++;
+    if (overflow_dropped_ == 1) first_drop_cycle_ = cycle_;
+    last_drop_cycle_ = cycle_;
+  }
+
+  // Pixels that the frame controller makes of each kept beat under the line
+  // rules, padding included, and starts of frame, over the last FIFO's worth
+  // of kept beats.
+  void count_produced(const VideoBeat& beat) {
+    uint32_t pixels = 0;
+    if (beat.user) {
+      Config cfg = regs_.committed().engine;
+      line_.open = true;
+      line_.skip = false;
+      line_.x = 0;
+      line_.y = 0;
+      line_.width = cfg.width;
+      line_.height = cfg.height;
+    }
+    if (line_.skip) {
+      line_.skip = !beat.last;
+    } else if (line_.open) {
+      pixels = 1;
+      bool end = line_.x + 1 >= line_.width;
+      if (beat.last && !end) pixels += line_.width - 1 - line_.x;
+      if (end && !beat.last) line_.skip = true;
+      if (beat.last || end) {
+        line_.x = 0;
+        line_.open = ++line_.y < line_.height;
+      } else {
+        line_.x++;
+      }
+    }
+    produced_.push_back(pixels);
+    produced_sum_ += pixels;
+    recent_starts_.push_back(beat.user);
+    recent_start_count_ += beat.user;
+    if (produced_.size() > kFifoBeats) {
+      produced_sum_ -= produced_.front();
+      produced_.pop_front();
+      recent_start_count_ -= recent_starts_.front();
+      recent_starts_.pop_front();
+    }
+  }
+
+  void beat_accepted(const VideoBeat& beat) {
     dump_video(false, beat.data, beat.user, beat.last);
     InBeat in;
     in.data = beat.data;
@@ -747,7 +830,12 @@ class Bench {
       bool held = regs_.hold();
       regs_.commit();
       model_.push_commit(regs_.committed(), held);
+      width_max_ = std::max(width_max_, regs_.committed().engine.width);
+      if (regs_.committed().morph_5x5) kernel_max_ = 5;
       note_commit();
+      if (port_check_on_) {
+        port_check_.frame_started(regs_.committed().engine.width, regs_.committed().engine.height);
+      }
       if (!held) commits_taken_++;
       commits_unseen_++;
     }
@@ -777,6 +865,10 @@ class Bench {
       }
       out_line_open_ = !seen.last;
       output_beats_++;
+      if (tail_first_ >= 0 && expected.frame >= static_cast<uint64_t>(tail_first_) &&
+          expected.last && !expected.cut && expected.y + 1 == tail_height_) {
+        tail_frames_out_++;
+      }
     };
   }
 
@@ -786,61 +878,61 @@ class Bench {
       starts_seen_++;
       if (commits_unseen_ > 0) commits_unseen_--;
     }
-    if (status & 2) {
-      dones_seen_++;
-      // after a merged status bit the gain belongs to the last frame done
-      uint64_t frame = epoch_first_ + dones_seen_ - 1;
-      if (done_next_ > frame + 1) frame = done_next_ - 1;
-      gain_due_.push_back({cycle_ + 300, frame});
-      poll_due_ = true;
-      if (mask_check_) mask_check_->frame_done(epoch_first_ + dones_seen_ - 1, cycle_);
-    }
     if (mine) {
       apb_->post(true, kRegIrqStatus, mine, 0xF, kTagClear);
     } else {
       irq_busy_ = false;
     }
+    // DONE_COUNT is read after the clear, so a frame done in between is
+    // either in the count or sets the status bit again
+    if (status & 2) {
+      dones_seen_++;
+      done_status_cycle_ = cycle_;
+      apb_->post(false, kRegDoneCount, 0, 0xF, kTagDone);
+    }
+  }
+
+  // Frames done since reset, from DONE_COUNT. Each newly counted frame is
+  // done for the mask check from the status read that found FRAME_DONE, and
+  // the gain is read for the last one.
+  void done_count_read(uint32_t value, uint64_t cycle) {
+    uint64_t count = value;
+    uint64_t started = model_.frames_started() - epoch_first_;
+    if (count < done_count_ || count > started) {
+      if (done_count_errors_++ < 5) {
+        fail("DONE_COUNT reads " + std::to_string(value) + " after " +
+             std::to_string(done_count_) + " frames done, " + std::to_string(started) +
+             " started");
+      }
+      return;
+    }
+    if (count == done_count_) return;
+    for (uint64_t frame = done_count_; frame < count; frame++) {
+      if (mask_check_) mask_check_->frame_done(epoch_first_ + frame, cycle);
+    }
+    done_count_ = count;
+    // the gain read 300 clocks on belongs to the last frame done by then
+    uint64_t last = epoch_first_ + count - 1;
+    if (done_next_ > last + 1) last = done_next_ - 1;
+    gain_due_.push_back({cycle_ + 300, last});
+    poll_due_ = true;
   }
 
   VideoCheck video_check_;
+  PortFrameCheck port_check_;
+  bool port_check_on_ = false;
 
-  // FRAME_DONE has no counter, so two frames that end within a few clocks of
-  // each other set IRQ_STATUS once. The harness notes when the model has each
-  // frame done and allows one lost count per such pair.
+  // when the model has each frame done, for the gain reads
   void track_frame_done() {
     if (!compare_) return;
     while (done_next_ < retired_next_ &&
            (model_.out.empty() || model_.out.front().frame > done_next_)) {
-      // the end of a cut frame's output is found only at the next frame's
-      // first beat, so it and the frames without beats behind it are done
-      // from its last beat on, once their writes were answered
-      uint64_t cycle = cycle_;
-      int64_t cut = video_check_.cut_done_frame();
-      if (cut >= 0 && static_cast<int64_t>(done_next_) >= cut &&
-          video_check_.cut_frames_ended() != cut_ends_seen_) {
-        cycle = std::max(video_check_.cut_done_cycle(), retire_cycles_[done_next_]);
-      }
-      done_cycles_.push_back(cycle);
       done_next_++;
     }
-    cut_ends_seen_ = video_check_.cut_frames_ended();
   }
 
-  std::map<uint64_t, uint64_t> retire_cycles_;
-  uint64_t cut_ends_seen_ = 0;
-
-  uint64_t merged_dones() const {
-    uint64_t merged = 0;
-    for (size_t index = 1; index < done_cycles_.size(); index++) {
-      if (done_cycles_[index] - done_cycles_[index - 1] <= kDoneMergeClocks) merged++;
-    }
-    return merged;
-  }
-
-  static constexpr uint64_t kDoneMergeClocks = 32;
   uint64_t retired_next_ = 0;
   uint64_t done_next_ = 0;
-  std::vector<uint64_t> done_cycles_;
 
   // chroma drift from the stored records
 
@@ -1185,10 +1277,38 @@ class Bench {
   std::map<uint64_t, bool> frame_bypass_;
   bool out_line_open_ = false;
 
-  // input beats held back from the model while the output is blocked
-  bool holding_ = false;
-  std::vector<VideoBeat> held_beats_;
+  // beats dropped by the input FIFO, seen through the probe
+  uint64_t probe_seen_ = probe_drops;
+  uint64_t probe_errors_ = 0;
   uint64_t overflow_dropped_ = 0;
+  uint64_t first_drop_cycle_ = 0;
+  uint64_t last_drop_cycle_ = 0;
+
+  // the recovery time's terms
+  static constexpr size_t kFifoBeats = 4096;
+  struct LineState {
+    bool open = false;
+    bool skip = false;
+    uint32_t x = 0;
+    uint32_t y = 0;
+    uint32_t width = 0;
+    uint32_t height = 0;
+  } line_;
+  std::deque<uint32_t> produced_;
+  uint64_t produced_sum_ = 0;
+  std::deque<bool> recent_starts_;
+  uint64_t recent_start_count_ = 0;
+  uint32_t width_max_ = 0;
+  uint32_t kernel_max_ = 3;
+  uint32_t read_latency_max_ = 0;
+
+  // good frames after the recovery time
+  int64_t tail_first_ = -1;
+  uint32_t tail_count_ = 0;
+  uint64_t tail_frames_out_ = 0;
+  uint64_t tail_drops_before_ = 0;
+  uint32_t tail_height_ = 0;
+  bool recovery_wait_ = false;
 
   // reset
 
@@ -1206,6 +1326,7 @@ class Bench {
     mem_->reset();
     mask_port_->reset();
     observed_.clear();
+    port_check_.reset();
     out_line_open_ = false;
     irq_busy_ = false;
     gain_due_.clear();
@@ -1218,8 +1339,13 @@ class Bench {
     epoch_first_ = model_.first_frame_of_epoch();
     ended_at_epoch_ = model_.frames_ended();
     starts_seen_ = dones_seen_ = 0;
+    done_count_ = 0;
     retired_next_ = done_next_ = epoch_first_;
-    done_cycles_.clear();
+    line_ = LineState();
+    produced_.clear();
+    produced_sum_ = 0;
+    recent_starts_.clear();
+    recent_start_count_ = 0;
     commits_taken_ = 0;
     commits_unseen_ = 0;
     read_frames_ = 0;
@@ -1238,6 +1364,10 @@ class Bench {
   void parse_fault(const std::string& text);
   bool drain();
   void overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number);
+  void run_tail(uint32_t first);
+  uint64_t recovery_clocks() const;
+  void check_recovered(uint64_t idle);
+  void check_tail();
   void check_line_rate();
   void final_checks();
   void check_registers();
@@ -1334,6 +1464,9 @@ class Bench {
   bool irq_busy_ = false;
   uint64_t starts_seen_ = 0;
   uint64_t dones_seen_ = 0;
+  uint64_t done_count_ = 0;
+  uint64_t done_count_errors_ = 0;
+  uint64_t done_status_cycle_ = 0;
   uint64_t commits_taken_ = 0;
   uint64_t commits_unseen_ = 0;
   uint64_t epoch_first_ = 0;
@@ -1578,14 +1711,14 @@ VideoFrame Bench::next_frame(uint32_t index) {
 }
 
 // The output is blocked from an idle block on, and frames are sent until the
-// input FIFO overflows. Once the block has stopped taking beats every further
-// beat is dropped, so the dropped beats are the last ones sent, as many as the
-// OVERFLOW counter rose. The model gets the others.
+// input FIFO overflows. The probe takes the dropped beats out of the model's
+// input, and OVERFLOW must rise by as many.
 void Bench::overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number) {
   drain();
   uint32_t before = read(reg_counter(kEvOverflow));
+  uint64_t dropped_before = overflow_dropped_;
+  size_t sent_before = video_->accepted.size();
   sink_->blocked = true;
-  holding_ = true;
   for (uint32_t index = 0; index < count; index++) {
     video_->push_frame(next_frame(first + index), timing_, {});
   }
@@ -1594,24 +1727,120 @@ void Bench::overflow_window(uint32_t first, uint32_t count, uint32_t& frame_numb
   uint64_t until = cycle_ + settle;
   wait_for([this, until] { return cycle_ >= until; }, settle + 1, "the block to settle");
   uint32_t after = read(reg_counter(kEvOverflow));
-  holding_ = false;
-  uint64_t dropped = after - before;
-  std::printf("  output blocked for frames %u to %u: %zu beats sent, %" PRIu64 " dropped\n",
-              first, first + count - 1, held_beats_.size(), dropped);
+  uint64_t dropped = overflow_dropped_ - dropped_before;
+  std::printf("  output blocked for frames %u to %u: %zu beats sent, %" PRIu64
+              " dropped, OVERFLOW rose by %u\n",
+              first, first + count - 1, video_->accepted.size() - sent_before, dropped,
+              after - before);
   if (after >= 0xFFFF) fail("OVERFLOW counter saturated in the blocked window");
   if (dropped == 0) fail("the blocked output caused no overflow");
-  if (dropped > held_beats_.size()) {
-    fail("more beats dropped than sent");
-    dropped = held_beats_.size();
+  if (after - before != dropped) {
+    fail("OVERFLOW rose by " + std::to_string(after - before) + " for " +
+         std::to_string(dropped) + " dropped beats");
   }
-  for (size_t index = 0; index + dropped < held_beats_.size(); index++) {
-    beat_accepted(held_beats_[index]);
-  }
-  held_beats_.clear();
-  model_.events[kEvOverflow] += dropped;
-  overflow_dropped_ += dropped;
   sink_->blocked = false;
   frame_number = first + count - 1;
+}
+
+// The case's own stimulus is followed by the recovery time with the input
+// idle and then by good frames, at a blanking that keeps the FIFO level.
+void Bench::run_tail(uint32_t first) {
+  if (!test_.has("tail")) return;
+  std::vector<std::string> words = CaseFile::words(test_.get("tail"));
+  if (words.empty() || !compare_) {
+    fail("tail needs a number of frames and the model comparison");
+    return;
+  }
+  tail_count_ = static_cast<uint32_t>(std::stoul(words[0]));
+  VideoTiming timing = timing_;
+  timing.line_clocks = 0;
+  for (const auto& item : CaseFile::pairs(test_.get("tail").substr(words[0].size()))) {
+    uint32_t value = static_cast<uint32_t>(std::stoul(item.second));
+    if (item.first == "hblank") {
+      timing.hblank = value;
+    } else if (item.first == "vblank") {
+      timing.vblank_lines = value;
+    } else {
+      fail("tail takes a number of frames, hblank and vblank: " + test_.get("tail"));
+    }
+  }
+  if (tail_count_ < 4) fail("tail needs at least four frames");
+
+  if (!wait_for([this] { return video_->idle(); }, max_cycles_, "the case's own frames")) return;
+  uint64_t clocks = recovery_clocks();
+  uint64_t until = cycle_ + clocks;
+  recovery_wait_ = true;
+  bool waited = wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the recovery time");
+  if (!waited) return;
+  check_recovered(clocks);
+
+  // a frame left open by dropped beats ends at the tail's start of frame, and
+  // the recovery time counts again from there
+  uint64_t started = model_.frames_started() - epoch_first_;
+  size_t sent = video_->accepted.size();
+  tail_first_ = static_cast<int64_t>(model_.frames_started());
+  tail_height_ = regs_.committed().engine.height;
+  tail_drops_before_ = overflow_dropped_;
+  video_->clear_idle();
+  for (uint32_t index = 0; index < tail_count_; index++) {
+    video_->push_frame(next_frame(first + index), timing, {});
+  }
+  bool started_tail =
+      wait_for([this, sent] { return video_->accepted.size() > sent; }, 100, "the tail");
+  recovery_wait_ = false;
+  if (!started_tail) return;
+  uint64_t again = recovery_clocks();
+  uint64_t from = cycle_;
+  if (wait_for([this, started] { return done_count_ >= started; }, again,
+               "every frame before the tail to be done")) {
+    std::printf("  frames before the tail done %" PRIu64 " clocks after its start of frame,"
+                " within %" PRIu64 "\n", cycle_ - from, again);
+  }
+}
+
+// T = P + F * D of the specification's completion with the input idle, with P
+// and F taken from the input as it stands
+uint64_t Bench::recovery_clocks() const {
+  uint64_t per_frame = (4ull * kernel_max_ + 2) * width_max_ + read_latency_max_ + 3000;
+  uint64_t frames = 4 + recent_start_count_;
+  return produced_sum_ + frames * per_frame;
+}
+
+// at the end of the recovery time every frame that has ended is done, and
+// neither AXI manager has a transaction open
+void Bench::check_recovered(uint64_t idle) {
+  model_.advance();
+  compare_output();
+  done_count_read(read(kRegDoneCount), cycle_);
+  uint64_t started = model_.frames_started() - epoch_first_;
+  uint64_t ended = model_.frames_ended() - ended_at_epoch_;
+  bool model_port = mem_->idle() && !top_->m_axi_model_arvalid && !top_->m_axi_model_awvalid &&
+                    !top_->m_axi_model_wvalid;
+  bool mask_port = mask_port_->idle() && !top_->m_axi_mask_awvalid && !top_->m_axi_mask_wvalid;
+  std::printf("  after %" PRIu64 " idle clocks (P %" PRIu64 ", F %" PRIu64 "): frames started %"
+              PRIu64 ", ended %" PRIu64 ", DONE_COUNT %" PRIu64 ", model port %s, mask port %s\n",
+              idle, produced_sum_, 4 + recent_start_count_, started, ended, done_count_,
+              model_port ? "idle" : "busy", mask_port ? "idle" : "busy");
+  if (done_count_ != ended) {
+    fail("not recovered after the idle time: DONE_COUNT " + std::to_string(done_count_) +
+         " for " + std::to_string(ended) + " frames ended");
+  }
+  if (!model_port) fail("not recovered after the idle time: model port busy");
+  if (!mask_port) fail("not recovered after the idle time: mask port busy");
+  if (port_check_on_ && started == ended) port_check_.sync();
+}
+
+void Bench::check_tail() {
+  if (tail_first_ < 0) return;
+  uint64_t drops = overflow_dropped_ - tail_drops_before_;
+  std::printf("  tail: %u frames from model frame %" PRId64 ", %" PRIu64
+              " compared whole with the model, %" PRIu64 " beats dropped\n",
+              tail_count_, tail_first_, tail_frames_out_, drops);
+  if (drops) fail("the input FIFO overflowed in the tail");
+  if (tail_frames_out_ < tail_count_) {
+    fail(std::to_string(tail_frames_out_) + " of " + std::to_string(tail_count_) +
+         " tail frames reached the output whole");
+  }
 }
 
 bool Bench::drain() {
@@ -1624,16 +1853,16 @@ bool Bench::drain() {
       compare_output();
       done = done && !model_.beats_pending() && video_check_.settled(observed_, model_.out) &&
              observed_.empty() && !model_.writes_pending() &&
-             dones_seen_ + merged_dones() >= model_.frames_ended() - ended_at_epoch_;
+             done_count_ >= model_.frames_ended() - ended_at_epoch_;
     }
     return done;
   };
   if (!wait_for(quiet, max_cycles_, "the block to drain")) {
     std::printf("  not drained: video %d memory %d apb %d irq %d, model beats %d out %zu seen %zu"
-                " writes %d, FRAME_DONE %" PRIu64 " of %" PRIu64 "\n",
+                " writes %d, DONE_COUNT %" PRIu64 " of %" PRIu64 "\n",
                 !video_->idle(), !mem_->idle(), apb_->busy(), irq_busy_,
                 model_.beats_pending(), model_.out.size(), observed_.size(),
-                model_.writes_pending(), dones_seen_, model_.frames_ended() - ended_at_epoch_);
+                model_.writes_pending(), done_count_, model_.frames_ended() - ended_at_epoch_);
     return false;
   }
   uint64_t beats = sink_->beats;
@@ -1669,8 +1898,8 @@ void Bench::final_checks() {
     for (int event = kEvOverflow; event <= kEvMaskError; event++) {
       uint32_t count = read(reg_counter(event));
       uint64_t expected = std::min<uint64_t>(model_.events[event], 0xFFFF);
-      bool allowed = event == kEvOverflow && test_.number("allow_overflow", 0);
-      if (compare && count != expected && !allowed) {
+      // dropped beats come from the probe, so OVERFLOW is checked without the model too
+      if ((compare || event == kEvOverflow) && count != expected) {
         fail("counter " + std::to_string(event) + " reads " + std::to_string(count) +
              ", model " + std::to_string(expected));
       }
@@ -1685,23 +1914,30 @@ void Bench::final_checks() {
            std::to_string(commits_taken_));
     }
   }
-  if (test_.number("allow_overflow", 0) == 0 && video_->lost) {
+  if (overflow_dropped_) {
+    std::printf("  input beats dropped by the FIFO %" PRIu64 ", first at cycle %" PRIu64
+                ", last at cycle %" PRIu64 "\n",
+                overflow_dropped_, first_drop_cycle_, last_drop_cycle_);
+  }
+  if (video_->lost) {
     fail(std::to_string(video_->lost) + " input beats offered with tready low");
   }
   if (compare) {
     uint64_t ended = model_.frames_ended() - ended_at_epoch_;
-    uint64_t merged = merged_dones();
-    if (merged) {
-      std::printf("  FRAME_DONE seen %" PRIu64 " times for %" PRIu64 " frames, %" PRIu64
-                  " frames done within %" PRIu64 " clocks of the one before\n",
-                  dones_seen_, ended, merged, kDoneMergeClocks);
+    std::printf("  DONE_COUNT %" PRIu64 " for %" PRIu64 " frames ended, FRAME_DONE seen %" PRIu64
+                " times\n", done_count_, ended, dones_seen_);
+    if (done_count_ != ended) {
+      fail("DONE_COUNT " + std::to_string(done_count_) + ", model " + std::to_string(ended) +
+           " frames");
     }
-    if (dones_seen_ > ended || dones_seen_ + merged < ended) {
-      fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times, model " +
-           std::to_string(ended) + " frames");
+    if (dones_seen_ > done_count_ || (ended > 0 && dones_seen_ == 0)) {
+      fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times for " +
+           std::to_string(done_count_) + " frames done");
     }
+    // starts a few clocks apart set the status bit once; FRAME_COUNT above
+    // counts every one
     uint64_t started = model_.frames_started() - epoch_first_;
-    if (starts_seen_ != started) {
+    if (starts_seen_ > started || (started > 0 && starts_seen_ == 0)) {
       fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " + std::to_string(started));
     }
   }
@@ -1775,6 +2011,10 @@ void Bench::final_checks() {
   mask_port_->report();
   if (mask_check_) mask_check_->final_checks();
   if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
+  if (port_check_on_) {
+    if (!timed_out_) port_check_.finish();
+    port_check_.report();
+  }
   check_line_rate();
 
   // start of frame at the input and at the output, by frame
@@ -1947,7 +2187,10 @@ void Bench::check_registers() {
   access(true, kRegFrameSize, 0x0FFF0FFF, 0xC);
   uint32_t size = read(kRegFrameSize);
   if (size != regs_.read(kRegFrameSize)) fail("FRAME_SIZE strobes and clamp");
-  for (uint32_t addr : {0x01Cu, 0x03Cu, 0x10Cu, 0x1FCu, 0x244u, 0xFFCu}) {
+  if (read(kRegDoneCount) != 0) fail("DONE_COUNT reset value");
+  access(true, kRegDoneCount, 0xFFFFFFFFu);
+  if (read(kRegDoneCount) != 0) fail("DONE_COUNT changed by a write");
+  for (uint32_t addr : {0x03Cu, 0x10Cu, 0x1FCu, 0x244u, 0xFFCu}) {
     ApbDriver::Transfer transfer = access(false, addr);
     if (!transfer.error || transfer.rdata != 0) fail("unmapped read did not fail");
   }
@@ -2078,8 +2321,10 @@ int Bench::run() {
     }
     if (test_.has("random")) randomize_config();
   }
+  if (!timed_out_) run_tail(frames);
   drain();
   final_checks();
+  check_tail();
   report_accuracy();
   check_chroma_drift();
   check_bypass();
