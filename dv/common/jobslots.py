@@ -31,6 +31,7 @@ class JobSlots:
                 self.fifo = None
         self.width = make_jobs() if self.fifo is not None and make_jobs() else fallback
         self.own = threading.Lock()
+        self.spare = threading.Semaphore(max(self.width - 1, 0))
 
     def acquire(self):
         """Blocks until a slot is free and returns its token, None for the own slot."""
@@ -38,8 +39,8 @@ class JobSlots:
             if self.own.acquire(blocking=False):
                 return None
             if self.fifo is None:
-                if self.own.acquire(timeout=0.2):
-                    return None
+                if self.spare.acquire(timeout=0.2):
+                    return b""
                 continue
             ready, _, _ = select.select([self.fifo], [], [], 0.2)
             if not ready:
@@ -54,6 +55,8 @@ class JobSlots:
     def release(self, token):
         if token is None:
             self.own.release()
+        elif token == b"":
+            self.spare.release()
         else:
             os.write(self.fifo, token)
 
