@@ -235,8 +235,9 @@ that test is not yet written or does not yet pass.
        ``make test-stress``: ``stress_blank_min_64x32_vblank`` and
        ``stress_blank_min_3840x32_vblank``. At 3840 width with 3 clocks of
        horizontal and no vertical blanking the input overflows
-       (``top_blank_min_3840x32``, listed as failing), below the minimum
-       once the mask chain holds the next frame
+       (``top_blank_min_3840x32``), below the minimum once the chain holds
+       the next frame. These cases run below the specification's minimum
+       blanking, are bit exact given the dropped beats and recover
    * - N11
      - A top-level run from random start state seed 9. The reset
        synchronizer starts at 0, so the internal reset is low from time 0
@@ -289,3 +290,67 @@ that test is not yet written or does not yet pass.
        frame's FRAME_DONE and is read without the fence.
      - ``make test-top``: ``top_seq_alias_128``; ``make test-dma``
        (runs of 255, 128 and 256 frames)
+   * - N16
+     - The writeback takes records from the engine by credits that did not
+       count its burst queue. Under the writeback's own interface rules the
+       queue overflows 18 clocks after reset, and only the frame controller's
+       limit of four frames in flight kept the block from it.
+     - high
+     - Every credit out reserves one buffer beat and one burst queue entry,
+       so neither can overflow, whatever the frame count (`Model memory
+       traffic`).
+     - the queue assertions of ``egb_writeback_chk`` in ``make test-dma``
+       and ``make test-top``; ``make mutant-equiv-m22`` (queue bound by
+       k-induction, outside CI)
+   * - N17
+     - Two frames that end a few clocks apart set FRAME_DONE once, so
+       software cannot tell a merged interrupt from a lost frame.
+     - medium
+     - DONE_COUNT counts every frame done (`Registers`, control and
+       status).
+     - ``make test-regs`` (frames done in neighbouring cycles, reads as it
+       increments); ``make test-top``: every case compares DONE_COUNT with
+       the block model's ended frames
+   * - N18
+     - A zone whose edge lies at an odd x. Records hold chroma and the
+       sample count per pixel pair, so a reset initialized both pixels of
+       the edge pair while the zone named one.
+     - medium
+     - The commit aligns zone x corners to whole pairs (X0 down to even, X1
+       up to odd), for freeze, reset and counts alike (`Registers`, field
+       limits).
+     - ``make test-regs``; ``make test-top``: ``top_zone_freeze_pairs``,
+       ``top_zone_reset_pairs``, ``top_zone_count_pairs``
+   * - N19
+     - Repeated cut frames under a lighting step. The tracker carried one
+       gain from one line on, so a partly reached cut line got the old gain
+       twice and a second cut above the first lost the older factor.
+     - medium
+     - No gain is carried. A frame cut while its gain is not exactly one
+       leaves its unfinished lines to initialization through an init line
+       (`Illumination tracker`, cut frames).
+     - ``make test-tracker`` (runs of cuts at different lines);
+       ``make test-model``; ``make test-top``: ``top_track_cut_repeat_up``,
+       ``top_track_cut_repeat_down``, ``top_track_cut_steps``,
+       ``top_track_cut_color``
+   * - N20
+     - ``top_track_cut_steps``: a record initialized in a frame is written
+       at that frame's lighting, but the next frame still rescales it by the
+       gain that frame measured, so the following step reads 1.5 instead
+       of 1.2.
+     - medium
+     - None yet. Listed under the README's known issues.
+     - ``make test-top``: ``top_track_cut_steps`` shows it; RTL and block
+       model agree
+   * - N21
+     - A frame that loses beats to input overflow and has no later start of
+       frame. The harness could not tell a block that had stopped from a
+       block model that waited for the dropped beats.
+     - medium
+     - The specification states what a frame with dropped beats gives and
+       the recovery time after which every ended frame is done (`Video
+       streams and frames`). The harness gives the block model the dropped
+       beats from a probe of the frame controller.
+     - ``make test-top``: ``top_gate_blender_runs``,
+       ``top_gate_blender_runs6``, ``top_blank_min_3840x32``,
+       ``top_out_overflow``; ``make test-stress``: ``stress_const_2000_fo8``
