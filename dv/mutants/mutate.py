@@ -137,9 +137,9 @@ class Workspaces:
     """Copies of the tree that keep their build folder from one run to the next.
 
     A row's fault is taken out again after its run and the file is touched, so
-    make rebuilds whatever the faulty file went into, and reuses the scenes,
-    reference data and harness objects that no RTL file feeds. A copy whose run
-    was stopped is thrown away, because a half-written product could remain.
+    make rebuilds whatever the faulty file went into, and reuses the scenes and
+    reference data that no RTL file feeds. A copy whose run was stopped is
+    thrown away, because a half-written product could remain.
     """
 
     def __init__(self, root, build):
@@ -168,9 +168,22 @@ class Workspaces:
             self.free.append(path)
 
 
+def drop_harness_builds(copy):
+    """Removes the output folders of the simulator's C++ builds.
+
+    An incremental rebuild there was seen to stop at the link, so every run
+    builds its harnesses from an empty folder and reuses only the scenes,
+    reference data and programs that no RTL file feeds.
+    """
+    for folder, _, files in os.walk(os.path.join(copy, "build"), topdown=False):
+        if any(name.startswith("V") and name.endswith(".mk") for name in files):
+            shutil.rmtree(folder, ignore_errors=True)
+
+
 def make_target(copy, test, log_path):
     """Runs make on one target in a copy; returns its status (None after the time limit),
     output and CPU seconds."""
+    drop_harness_builds(copy)
     with open(log_path, "w") as log:
         process = subprocess.Popen(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
                                    stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
