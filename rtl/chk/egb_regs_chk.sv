@@ -123,6 +123,21 @@ module egb_regs_chk
     end
   end
 
+  // request as sampled at the last edge
+  logic [APB_ADDR_W-1:0] paddr_q;
+  logic pwrite_q;
+  logic [APB_DATA_W/8-1:0] pstrb_q;
+  logic [2:0] pprot_q;
+  logic [APB_DATA_W-1:0] pwdata_q;
+
+  always_ff @(posedge clk) begin
+    paddr_q <= apb_paddr;
+    pwrite_q <= apb_pwrite;
+    pstrb_q <= apb_pstrb;
+    pprot_q <= apb_pprot;
+    pwdata_q <= apb_pwdata;
+  end
+
   // apb manager side
   assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel)
   else $error("penable without psel");
@@ -134,17 +149,9 @@ module egb_regs_chk
   else $error("setup phase not followed by access");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (apb_access && !apb_pready) |=> apb_access && $stable(
-      apb_paddr
-  ) && $stable(
-      apb_pwrite
-  ) && $stable(
-      apb_pstrb
-  ) && $stable(
-      apb_pprot
-  ) && (!apb_pwrite || $stable(
-      apb_pwdata
-  )))
+      (apb_access && !apb_pready) |=> apb_access && (apb_paddr == paddr_q)
+      && (apb_pwrite == pwrite_q) && (apb_pstrb == pstrb_q) && (apb_pprot == pprot_q)
+      && (!apb_pwrite || (apb_pwdata == pwdata_q)))
   else $error("request changed while waiting");
 
   // apb subordinate side
