@@ -114,14 +114,27 @@ module egb_writeback_chk
       <= int'(AWQ_DEPTH))
   else $error("burst queue entries taken and reserved exceed the queue");
 
+  // channels and line report as sampled at the last edge
+  logic [MODEL_ADDR_W-1:0] awaddr_q;
+  logic [7:0] awlen_q;
+  logic [MODEL_DATA_W-1:0] wdata_q;
+  logic [MODEL_BEAT_BYTES-1:0] wstrb_q;
+  logic wlast_q;
+  logic [COORD_W-1:0] report_line_q;
+
+  always_ff @(posedge clk) begin
+    awaddr_q <= m_axi_model_awaddr;
+    awlen_q <= m_axi_model_awlen;
+    wdata_q <= m_axi_model_wdata;
+    wstrb_q <= m_axi_model_wstrb;
+    wlast_q <= m_axi_model_wlast;
+    report_line_q <= wb_fc_line.line;
+  end
+
   // address channel rules
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_model_awvalid && !m_axi_model_awready |=> m_axi_model_awvalid &&
-      $stable(
-      m_axi_model_awaddr
-  ) && $stable(
-      m_axi_model_awlen
-  ))
+      (m_axi_model_awaddr == awaddr_q) && (m_axi_model_awlen == awlen_q))
   else $error("AW changed before it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,13 +153,8 @@ module egb_writeback_chk
   // data channel rules
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_model_wvalid && !m_axi_model_wready |=> m_axi_model_wvalid &&
-      $stable(
-      m_axi_model_wdata
-  ) && $stable(
-      m_axi_model_wstrb
-  ) && $stable(
-      m_axi_model_wlast
-  ))
+      (m_axi_model_wdata == wdata_q) && (m_axi_model_wstrb == wstrb_q) &&
+      (m_axi_model_wlast == wlast_q))
   else $error("W changed before it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,9 +175,7 @@ module egb_writeback_chk
   else $error("fence frame both open and closed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_fc_line_valid |=> wb_fetch_fence.lines_done == $past(
-      wb_fc_line.line
-  ) + 1'b1)
+      wb_fc_line_valid |=> wb_fetch_fence.lines_done == report_line_q + 1'b1)
   else $error("line report out of step with the fence");
 
   // reference frames, by frame number modulo the ring
