@@ -131,10 +131,10 @@ module egb_regs_chk
   logic [APB_DATA_W-1:0] pwdata_q;
 
   always_ff @(posedge clk) begin
-    paddr_q <= apb_paddr;
+    paddr_q  <= apb_paddr;
     pwrite_q <= apb_pwrite;
-    pstrb_q <= apb_pstrb;
-    pprot_q <= apb_pprot;
+    pstrb_q  <= apb_pstrb;
+    pprot_q  <= apb_pprot;
     pwdata_q <= apb_pwdata;
   end
 
