@@ -56,6 +56,21 @@ module egb_frame_ctrl_chk
   end
 
   // input side
+  // counts and beats as sampled at the last edge
+  logic [12:0] fifo_count_prev_q;
+  logic [2:0] out_eof_count_prev_q;
+  logic [2:0] wb_closed_count_prev_q;
+  egb_pix_t eng_pix_stable_prev_q;
+  egb_pix_t fc_out_pix_prev_q;
+
+  always_ff @(posedge clk) begin
+    fifo_count_prev_q <= fifo_count;
+    out_eof_count_prev_q <= out_eof_count_q;
+    wb_closed_count_prev_q <= wb_closed_count_q;
+    eng_pix_stable_prev_q <= eng_pix_stable;
+    fc_out_pix_prev_q <= fc_out_pix;
+  end
+
   assert property (@(posedge clk) rst_n |-> s_axis_video_tready)
   else $error("tready low out of reset");
 
@@ -69,9 +84,7 @@ module egb_frame_ctrl_chk
   else $error("dropped beat not counted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_push_valid && fifo_full |=> fifo_count <= $past(
-      fifo_count
-  ))
+      fifo_push_valid && fifo_full |=> fifo_count <= fifo_count_prev_q)
   else $error("beat stored into a full fifo");
 
   // one commit per start of frame
@@ -124,12 +137,12 @@ module egb_frame_ctrl_chk
   else $error("end of frame or close counted for a frame that is not waiting");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_fc_eof && !frame_done) |=> (out_eof_count_q == $past(out_eof_count_q) + 3'd1))
+      (out_fc_eof && !frame_done) |=> (out_eof_count_q == out_eof_count_prev_q + 3'd1))
   else $error("end of frame lost");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (wb_fc_closed && !(frame_done && !frames_head_bypass)) |=>
-      (wb_closed_count_q == $past(wb_closed_count_q) + 3'd1))
+      (wb_closed_count_q == wb_closed_count_prev_q + 3'd1))
   else $error("writeback close lost");
 
   // pipeline and handshakes
@@ -140,15 +153,11 @@ module egb_frame_ctrl_chk
   else $error("engine and bypass beats at once");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && $stable(
-      eng_pix_stable
-  ))
+      fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && (eng_pix_stable == eng_pix_stable_prev_q))
   else $error("engine beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_out_valid && !fc_out_ready |=> fc_out_valid && $stable(
-      fc_out_pix
-  ))
+      fc_out_valid && !fc_out_ready |=> fc_out_valid && (fc_out_pix == fc_out_pix_prev_q))
   else $error("bypass beat changed before it was taken");
 
 endmodule

@@ -113,12 +113,17 @@ module egb_input_fifo_chk #(
       (pack_count_q == '0))
   else $error("storage holds beats the count does not");
 
+  // count and pop as sampled at the last edge
+  logic [COUNT_W-1:0] count_prev_q;
+  logic pop_fire_prev_q;
+
+  always_ff @(posedge clk) begin
+    count_prev_q <= count_q;
+    pop_fire_prev_q <= pop_fire;
+  end
+
   // a push is never refused below the depth
-  assert property (@(posedge clk) disable iff (!rst_n) push_fire |=> count_q == $past(
-      count_q
-  ) + COUNT_W'(1) - COUNT_W'($past(
-      pop_fire
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n) push_fire |=> count_q == count_prev_q + COUNT_W'(1) - COUNT_W'(pop_fire_prev_q))
   else $error("count out of step");
 
 endmodule

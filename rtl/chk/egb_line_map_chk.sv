@@ -53,13 +53,20 @@ module egb_line_map_chk
   // from one of the last four frames started.
   assign report_lag = frame_seq - wb_fc_line.seq;
 
+  // map and report as sampled at the last edge
+  logic [MAX_HEIGHT-1:0] map_last_q;
+  logic [COORD_W-1:0] report_line_prev_q;
+
+  always_ff @(posedge clk) begin
+    map_last_q <= map_q;
+    report_line_prev_q <= wb_fc_line.line;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_fc_line_valid |-> (report_lag != '0) && (report_lag <= FRAME_SEQ_W'(REPORT_FRAMES)))
   else $error("line report from a frame not among the last four started");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
-      map_q
-  ) & ~map_q) & ~cleared) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ((map_last_q & ~map_q) & ~cleared) == '0)
   else $error("line map bit cleared without a current report");
 
   assert property (@(posedge clk) disable iff (!rst_n) invalidate |=> &map_q)
@@ -67,9 +74,7 @@ module egb_line_map_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_fc_line_valid && wb_fc_line.error && (wb_fc_line.line < COORD_W'(MAX_HEIGHT)) |=>
-      map_q[$past(
-      wb_fc_line.line
-  )])
+      map_q[report_line_prev_q])
   else $error("error report left its line clear");
 
   // reference map

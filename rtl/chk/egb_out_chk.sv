@@ -29,18 +29,26 @@ module egb_out_chk
   end
 
   // stream manager rules
+  // beats as sampled at the last edge
+  logic [AXIS_DATA_W-1:0] tdata_prev_q;
+  logic tuser_prev_q;
+  logic tlast_prev_q;
+  logic [5+COORD_W+2*PIX_W-1:0] pix_used_prev_q;
+
+  always_ff @(posedge clk) begin
+    tdata_prev_q <= m_axis_video_tdata;
+    tuser_prev_q <= m_axis_video_tuser;
+    tlast_prev_q <= m_axis_video_tlast;
+    pix_used_prev_q <= pix_used;
+  end
+
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axis_video_tvalid)
   else $error("tvalid in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_video_tvalid && !m_axis_video_tready |=> m_axis_video_tvalid &&
-      $stable(
-      m_axis_video_tdata
-  ) && $stable(
-      m_axis_video_tuser
-  ) && $stable(
-      m_axis_video_tlast
-  ))
+      (m_axis_video_tdata == tdata_prev_q) && (m_axis_video_tuser == tuser_prev_q) &&
+      (m_axis_video_tlast == tlast_prev_q))
   else $error("output beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,9 +68,7 @@ module egb_out_chk
   };
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_out_valid && !fc_out_ready |=> fc_out_valid && $stable(
-      pix_used
-  ))
+      fc_out_valid && !fc_out_ready |=> fc_out_valid && (pix_used == pix_used_prev_q))
   else $error("bypass beat changed before it was taken");
 
   // fields not checked here
