@@ -196,27 +196,33 @@ module egb_denoise_chk
     end
   end
 
+
+  // beats as sampled at the last edge
+  egb_result_t res_denoise_result_prev_q;
+  egb_mask_pix_t mask_denoise_pix_prev_q;
+  logic [AXIS_DATA_W-1:0] m_axis_video_tdata_prev_q;
+  logic m_axis_video_tuser_prev_q;
+  logic m_axis_video_tlast_prev_q;
+
+  always_ff @(posedge clk) begin
+    res_denoise_result_prev_q <= res_denoise_result;
+    mask_denoise_pix_prev_q   <= mask_denoise_pix;
+    m_axis_video_tdata_prev_q <= m_axis_video_tdata;
+    m_axis_video_tuser_prev_q <= m_axis_video_tuser;
+    m_axis_video_tlast_prev_q <= m_axis_video_tlast;
+  end
+
   // stream rules
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_denoise_valid && !denoise_res_ready |=> res_denoise_valid && $stable(
-      res_denoise_result
-  ))
+      res_denoise_valid && !denoise_res_ready |=> res_denoise_valid && (res_denoise_result == res_denoise_result_prev_q))
   else $error("result beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mask_denoise_valid && !denoise_mask_ready |=> mask_denoise_valid && $stable(
-      mask_denoise_pix
-  ))
+      mask_denoise_valid && !denoise_mask_ready |=> mask_denoise_valid && (mask_denoise_pix == mask_denoise_pix_prev_q))
   else $error("class beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_video_tvalid && !m_axis_video_tready |=> m_axis_video_tvalid && $stable(
-      m_axis_video_tdata
-  ) && $stable(
-      m_axis_video_tuser
-  ) && $stable(
-      m_axis_video_tlast
-  ))
+      m_axis_video_tvalid && !m_axis_video_tready |=> m_axis_video_tvalid && (m_axis_video_tdata == m_axis_video_tdata_prev_q) && (m_axis_video_tuser == m_axis_video_tuser_prev_q) && (m_axis_video_tlast == m_axis_video_tlast_prev_q))
   else $error("output beat changed before it was taken");
 
   assert property (@(posedge clk) !rst_n ##1 !rst_n |->

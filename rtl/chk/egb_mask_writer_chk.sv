@@ -49,25 +49,31 @@ module egb_mask_writer_chk
       !m_axi_mask_awvalid && !m_axi_mask_wvalid && !m_axi_mask_bready)
   else $error("mask port active in reset");
 
+
+  // beats as sampled at the last edge
+  logic [MASK_ADDR_W-1:0] m_axi_mask_awaddr_prev_q;
+  logic [7:0] m_axi_mask_awlen_prev_q;
+  logic [MASK_DATA_W-1:0] m_axi_mask_wdata_prev_q;
+  logic m_axi_mask_wlast_prev_q;
+  logic [MASK_DATA_W/8-1:0] m_axi_mask_wstrb_prev_q;
+
+  always_ff @(posedge clk) begin
+    m_axi_mask_awaddr_prev_q <= m_axi_mask_awaddr;
+    m_axi_mask_awlen_prev_q  <= m_axi_mask_awlen;
+    m_axi_mask_wdata_prev_q  <= m_axi_mask_wdata;
+    m_axi_mask_wlast_prev_q  <= m_axi_mask_wlast;
+    m_axi_mask_wstrb_prev_q  <= m_axi_mask_wstrb;
+  end
+
   // handshakes
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_mask_awvalid && !m_axi_mask_awready |=> m_axi_mask_awvalid &&
-      $stable(
-      m_axi_mask_awaddr
-  ) && $stable(
-      m_axi_mask_awlen
-  ))
+      (m_axi_mask_awaddr == m_axi_mask_awaddr_prev_q) && (m_axi_mask_awlen == m_axi_mask_awlen_prev_q))
   else $error("AW dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_mask_wvalid && !m_axi_mask_wready |=> m_axi_mask_wvalid &&
-      $stable(
-      m_axi_mask_wdata
-  ) && $stable(
-      m_axi_mask_wlast
-  ) && $stable(
-      m_axi_mask_wstrb
-  ))
+      (m_axi_mask_wdata == m_axi_mask_wdata_prev_q) && (m_axi_mask_wlast == m_axi_mask_wlast_prev_q) && (m_axi_mask_wstrb == m_axi_mask_wstrb_prev_q))
   else $error("W dropped or changed before it was taken");
 
   // burst shape
