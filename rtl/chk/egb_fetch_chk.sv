@@ -307,14 +307,22 @@ module egb_fetch_chk
       fetch_fc_idle && ref_cur_valid_q && (ref_cur_next_q >= ref_cur_total_q))
   else $error("frame not read and delivered in time with nothing waiting");
 
+
+  // beats as sampled at the last edge
+  logic [MODEL_ADDR_W-1:0] m_axi_model_araddr_prev_q;
+  logic [7:0] m_axi_model_arlen_prev_q;
+  egb_fetch_rec_t fetch_eng_rec_prev_q;
+
+  always_ff @(posedge clk) begin
+    m_axi_model_araddr_prev_q <= m_axi_model_araddr;
+    m_axi_model_arlen_prev_q <= m_axi_model_arlen;
+    fetch_eng_rec_prev_q <= fetch_eng_rec;
+  end
+
   // address channel rules
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_model_arvalid && !m_axi_model_arready |=> m_axi_model_arvalid &&
-      $stable(
-      m_axi_model_araddr
-  ) && $stable(
-      m_axi_model_arlen
-  ))
+      (m_axi_model_araddr == m_axi_model_araddr_prev_q) && (m_axi_model_arlen == m_axi_model_arlen_prev_q))
   else $error("AR changed before it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -354,9 +362,7 @@ module egb_fetch_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_eng_valid && !fetch_eng_ready && !eng_fetch_cut |=>
-      fetch_eng_valid && $stable(
-      fetch_eng_rec
-  ))
+      fetch_eng_valid && (fetch_eng_rec == fetch_eng_rec_prev_q))
   else $error("record changed before it was taken");
 
   // fields not checked here
