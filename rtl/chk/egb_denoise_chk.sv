@@ -196,7 +196,6 @@ module egb_denoise_chk
     end
   end
 
-
   // beats as sampled at the last edge
   egb_result_t res_denoise_result_prev_q;
   egb_mask_pix_t mask_denoise_pix_prev_q;

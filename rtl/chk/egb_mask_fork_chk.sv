@@ -42,7 +42,6 @@ module egb_mask_fork_chk
     end
   end
 
-
   // beats as sampled at the last edge
   egb_mask_pix_t morph_mask_pix_prev_q;
   egb_mask_pix_t mask_stats_pix_prev_q;

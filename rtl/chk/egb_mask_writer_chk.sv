@@ -49,7 +49,6 @@ module egb_mask_writer_chk
       !m_axi_mask_awvalid && !m_axi_mask_wvalid && !m_axi_mask_bready)
   else $error("mask port active in reset");
 
-
   // beats as sampled at the last edge
   logic [MASK_ADDR_W-1:0] m_axi_mask_awaddr_prev_q;
   logic [7:0] m_axi_mask_awlen_prev_q;

@@ -114,7 +114,6 @@ module egb_morph_chk
     end
   end
 
-
   // beats as sampled at the last edge
   egb_morph_word_t [PASSES:0] pass_word_prev_q;
   egb_class_t cls_morph_pix_prev_q;

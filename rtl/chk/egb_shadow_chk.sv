@@ -127,7 +127,6 @@ module egb_shadow_chk
     end
   end
 
-
   // beats as sampled at the last edge
   egb_result_t res_shadow_result_prev_q;
   egb_class_t  shadow_morph_pix_prev_q;

@@ -60,7 +60,6 @@ module egb_stats_chk
     end
   end
 
-
   // beats as sampled at the last edge
   egb_mask_pix_t morph_stats_pix_prev_q;
 

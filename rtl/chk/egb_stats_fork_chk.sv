@@ -61,7 +61,6 @@ module egb_stats_fork_chk
       shadow_pending_q <= PENDING_W'(OUT_CREDITS) && denoise_pending_q <= PENDING_W'(OUT_CREDITS))
   else $error("freed entries beyond the credits");
 
-
   // beats as sampled at the last edge
   egb_result_t fork_shadow_result_prev_q;
   egb_result_t fork_denoise_result_prev_q;
