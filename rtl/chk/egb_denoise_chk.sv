@@ -196,7 +196,8 @@ module egb_denoise_chk
     end
   end
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_result_t res_denoise_result_prev_q;
   egb_mask_pix_t mask_denoise_pix_prev_q;
   logic [AXIS_DATA_W-1:0] m_axis_video_tdata_prev_q;

@@ -226,6 +226,8 @@ module egb_engine_chk
     fc_pix_stable.init = 1'b0;
   end
 
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_pix_t fc_pix_stable_prev_q;
 
   always_ff @(posedge clk) begin

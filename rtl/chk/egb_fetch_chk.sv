@@ -307,7 +307,8 @@ module egb_fetch_chk
       fetch_fc_idle && ref_cur_valid_q && (ref_cur_next_q >= ref_cur_total_q))
   else $error("frame not read and delivered in time with nothing waiting");
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [MODEL_ADDR_W-1:0] m_axi_model_araddr_prev_q;
   logic [7:0] m_axi_model_arlen_prev_q;
   egb_fetch_rec_t fetch_eng_rec_prev_q;

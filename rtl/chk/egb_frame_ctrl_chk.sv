@@ -56,7 +56,8 @@ module egb_frame_ctrl_chk
   end
 
   // input side
-  // counts and beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [12:0] fifo_count_prev_q;
   logic [2:0] out_eof_count_prev_q;
   logic [2:0] wb_closed_count_prev_q;

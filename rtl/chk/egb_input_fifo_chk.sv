@@ -113,7 +113,8 @@ module egb_input_fifo_chk #(
       (pack_count_q == '0))
   else $error("storage holds beats the count does not");
 
-  // count and pop as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [COUNT_W-1:0] count_prev_q;
   logic pop_fire_prev_q;
 

@@ -53,7 +53,8 @@ module egb_line_map_chk
   // from one of the last four frames started.
   assign report_lag = frame_seq - wb_fc_line.seq;
 
-  // map and report as sampled at the last edge
+  // Values after |=> and ##1 are compared with flops of their own, not with
+  // $past, because the simulator runs that function there many times slower.
   logic [MAX_HEIGHT-1:0] map_last_q;
   logic [COORD_W-1:0] report_line_prev_q;
 

@@ -42,7 +42,8 @@ module egb_mask_fork_chk
     end
   end
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_mask_pix_t morph_mask_pix_prev_q;
   egb_mask_pix_t mask_stats_pix_prev_q;
   egb_mask_pix_t mask_denoise_pix_prev_q;

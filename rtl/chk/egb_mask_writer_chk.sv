@@ -49,7 +49,8 @@ module egb_mask_writer_chk
       !m_axi_mask_awvalid && !m_axi_mask_wvalid && !m_axi_mask_bready)
   else $error("mask port active in reset");
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [MASK_ADDR_W-1:0] m_axi_mask_awaddr_prev_q;
   logic [7:0] m_axi_mask_awlen_prev_q;
   logic [MASK_DATA_W-1:0] m_axi_mask_wdata_prev_q;

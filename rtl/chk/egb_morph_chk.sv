@@ -114,7 +114,8 @@ module egb_morph_chk
     end
   end
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_morph_word_t [PASSES:0] pass_word_prev_q;
   egb_class_t cls_morph_pix_prev_q;
   egb_mask_pix_t morph_stats_pix_prev_q;

@@ -29,7 +29,8 @@ module egb_out_chk
   end
 
   // stream manager rules
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [AXIS_DATA_W-1:0] tdata_prev_q;
   logic tuser_prev_q;
   logic tlast_prev_q;

@@ -123,7 +123,8 @@ module egb_regs_chk
     end
   end
 
-  // request as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [APB_ADDR_W-1:0] paddr_q;
   logic pwrite_q;
   logic [APB_DATA_W/8-1:0] pstrb_q;

@@ -127,7 +127,8 @@ module egb_shadow_chk
     end
   end
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_result_t res_shadow_result_prev_q;
   egb_class_t  shadow_morph_pix_prev_q;
 

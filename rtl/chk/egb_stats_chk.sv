@@ -60,7 +60,8 @@ module egb_stats_chk
     end
   end
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_mask_pix_t morph_stats_pix_prev_q;
 
   always_ff @(posedge clk) begin

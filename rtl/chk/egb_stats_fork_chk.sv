@@ -61,7 +61,8 @@ module egb_stats_fork_chk
       shadow_pending_q <= PENDING_W'(OUT_CREDITS) && denoise_pending_q <= PENDING_W'(OUT_CREDITS))
   else $error("freed entries beyond the credits");
 
-  // beats as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   egb_result_t fork_shadow_result_prev_q;
   egb_result_t fork_denoise_result_prev_q;
 

@@ -114,7 +114,8 @@ module egb_writeback_chk
       <= int'(AWQ_DEPTH))
   else $error("burst queue entries taken and reserved exceed the queue");
 
-  // channels and line report as sampled at the last edge
+  // Values after |=> are compared with flops of their own, not with $stable or
+  // $past, because the simulator runs those functions there many times slower.
   logic [MODEL_ADDR_W-1:0] awaddr_q;
   logic [7:0] awlen_q;
   logic [MODEL_DATA_W-1:0] wdata_q;
