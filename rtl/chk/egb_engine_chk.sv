@@ -226,16 +226,10 @@ module egb_engine_chk
     fc_pix_stable.init = 1'b0;
   end
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  egb_pix_t fc_pix_stable_prev_q;
-
-  always_ff @(posedge clk) begin
-    fc_pix_stable_prev_q <= fc_pix_stable;
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && (fc_pix_stable == fc_pix_stable_prev_q))
+      fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && $stable(
+      fc_pix_stable
+  ))
   else $error("frame controller beat changed before it was taken");
 
 endmodule

@@ -307,22 +307,14 @@ module egb_fetch_chk
       fetch_fc_idle && ref_cur_valid_q && (ref_cur_next_q >= ref_cur_total_q))
   else $error("frame not read and delivered in time with nothing waiting");
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  logic [MODEL_ADDR_W-1:0] m_axi_model_araddr_prev_q;
-  logic [7:0] m_axi_model_arlen_prev_q;
-  egb_fetch_rec_t fetch_eng_rec_prev_q;
-
-  always_ff @(posedge clk) begin
-    m_axi_model_araddr_prev_q <= m_axi_model_araddr;
-    m_axi_model_arlen_prev_q <= m_axi_model_arlen;
-    fetch_eng_rec_prev_q <= fetch_eng_rec;
-  end
-
   // address channel rules
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_model_arvalid && !m_axi_model_arready |=> m_axi_model_arvalid &&
-      (m_axi_model_araddr == m_axi_model_araddr_prev_q) && (m_axi_model_arlen == m_axi_model_arlen_prev_q))
+      $stable(
+      m_axi_model_araddr
+  ) && $stable(
+      m_axi_model_arlen
+  ))
   else $error("AR changed before it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -362,7 +354,9 @@ module egb_fetch_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_eng_valid && !fetch_eng_ready && !eng_fetch_cut |=>
-      fetch_eng_valid && (fetch_eng_rec == fetch_eng_rec_prev_q))
+      fetch_eng_valid && $stable(
+      fetch_eng_rec
+  ))
   else $error("record changed before it was taken");
 
   // fields not checked here

@@ -42,32 +42,26 @@ module egb_mask_fork_chk
     end
   end
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  egb_mask_pix_t morph_mask_pix_prev_q;
-  egb_mask_pix_t mask_stats_pix_prev_q;
-  egb_mask_pix_t mask_denoise_pix_prev_q;
-
-  always_ff @(posedge clk) begin
-    morph_mask_pix_prev_q   <= morph_mask_pix;
-    mask_stats_pix_prev_q   <= mask_stats_pix;
-    mask_denoise_pix_prev_q <= mask_denoise_pix;
-  end
-
   // handshakes
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !mask_stats_valid && !mask_denoise_valid)
   else $error("valid in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      morph_mask_valid && !mask_morph_ready |=> morph_mask_valid && (morph_mask_pix == morph_mask_pix_prev_q))
+      morph_mask_valid && !mask_morph_ready |=> morph_mask_valid && $stable(
+      morph_mask_pix
+  ))
   else $error("morphology beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mask_stats_valid && !stats_mask_ready |=> mask_stats_valid && (mask_stats_pix == mask_stats_pix_prev_q))
+      mask_stats_valid && !stats_mask_ready |=> mask_stats_valid && $stable(
+      mask_stats_pix
+  ))
   else $error("statistics beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mask_denoise_valid && !denoise_mask_ready |=> mask_denoise_valid && (mask_denoise_pix == mask_denoise_pix_prev_q))
+      mask_denoise_valid && !denoise_mask_ready |=> mask_denoise_valid && $stable(
+      mask_denoise_pix
+  ))
   else $error("blender beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)

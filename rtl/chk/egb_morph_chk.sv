@@ -114,25 +114,17 @@ module egb_morph_chk
     end
   end
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  egb_morph_word_t [PASSES:0] pass_word_prev_q;
-  egb_class_t cls_morph_pix_prev_q;
-  egb_mask_pix_t morph_stats_pix_prev_q;
-
-  always_ff @(posedge clk) begin
-    cls_morph_pix_prev_q <= cls_morph_pix;
-    morph_stats_pix_prev_q <= morph_stats_pix;
-    pass_word_prev_q <= pass_word;
-  end
-
   // stream rules on both ports
   assert property (@(posedge clk) disable iff (!rst_n)
-      cls_morph_valid && !morph_cls_ready |=> cls_morph_valid && (cls_morph_pix == cls_morph_pix_prev_q))
+      cls_morph_valid && !morph_cls_ready |=> cls_morph_valid && $stable(
+      cls_morph_pix
+  ))
   else $error("input beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      morph_stats_valid && !stats_morph_ready |=> morph_stats_valid && (morph_stats_pix == morph_stats_pix_prev_q))
+      morph_stats_valid && !stats_morph_ready |=> morph_stats_valid && $stable(
+      morph_stats_pix
+  ))
   else $error("output beat changed before it was taken");
 
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !morph_stats_valid)
@@ -141,7 +133,9 @@ module egb_morph_chk
   for (genvar stage = 0; stage <= PASSES; stage++) begin : g_stage
     assert property (@(posedge clk) disable iff (!rst_n)
         pass_valid[stage] && !pass_ready[stage] |=> pass_valid[stage] &&
-        (pass_word[stage] == pass_word_prev_q[stage]))
+        $stable(
+        pass_word[stage]
+    ))
     else $error("word between passes changed before it was taken");
   end
 

@@ -127,23 +127,17 @@ module egb_shadow_chk
     end
   end
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  egb_result_t res_shadow_result_prev_q;
-  egb_class_t  shadow_morph_pix_prev_q;
-
-  always_ff @(posedge clk) begin
-    res_shadow_result_prev_q <= res_shadow_result;
-    shadow_morph_pix_prev_q  <= shadow_morph_pix;
-  end
-
   // stream rules on both ports
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_shadow_valid && !shadow_res_ready |=> res_shadow_valid && (res_shadow_result == res_shadow_result_prev_q))
+      res_shadow_valid && !shadow_res_ready |=> res_shadow_valid && $stable(
+      res_shadow_result
+  ))
   else $error("input beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_morph_valid && !morph_shadow_ready |=> shadow_morph_valid && (shadow_morph_pix == shadow_morph_pix_prev_q))
+      shadow_morph_valid && !morph_shadow_ready |=> shadow_morph_valid && $stable(
+      shadow_morph_pix
+  ))
   else $error("output beat changed before it was taken");
 
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !shadow_morph_valid && !shadow_res_ready)

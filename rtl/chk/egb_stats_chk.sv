@@ -60,16 +60,10 @@ module egb_stats_chk
     end
   end
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  egb_mask_pix_t morph_stats_pix_prev_q;
-
-  always_ff @(posedge clk) begin
-    morph_stats_pix_prev_q <= morph_stats_pix;
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      morph_stats_valid && !stats_morph_ready |=> morph_stats_valid && (morph_stats_pix == morph_stats_pix_prev_q))
+      morph_stats_valid && !stats_morph_ready |=> morph_stats_valid && $stable(
+      morph_stats_pix
+  ))
   else $error("mask beat dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)

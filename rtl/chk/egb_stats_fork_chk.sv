@@ -61,22 +61,16 @@ module egb_stats_fork_chk
       shadow_pending_q <= PENDING_W'(OUT_CREDITS) && denoise_pending_q <= PENDING_W'(OUT_CREDITS))
   else $error("freed entries beyond the credits");
 
-  // Values after |=> are compared with flops of their own, not with $stable or
-  // $past, because the simulator runs those functions there many times slower.
-  egb_result_t fork_shadow_result_prev_q;
-  egb_result_t fork_denoise_result_prev_q;
-
-  always_ff @(posedge clk) begin
-    fork_shadow_result_prev_q  <= fork_shadow_result;
-    fork_denoise_result_prev_q <= fork_denoise_result;
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      fork_shadow_valid && !shadow_fork_ready |=> fork_shadow_valid && (fork_shadow_result == fork_shadow_result_prev_q))
+      fork_shadow_valid && !shadow_fork_ready |=> fork_shadow_valid && $stable(
+      fork_shadow_result
+  ))
   else $error("chain beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fork_denoise_valid && !denoise_fork_ready |=> fork_denoise_valid && (fork_denoise_result == fork_denoise_result_prev_q))
+      fork_denoise_valid && !denoise_fork_ready |=> fork_denoise_valid && $stable(
+      fork_denoise_result
+  ))
   else $error("blender beat changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
