@@ -56,7 +56,10 @@ clean:
 # deliberate one-line faults, each applied to a copy of the design
 MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow stats denoise \
   mask_fork stats_fork stats_gate top
-.PHONY: mutants
-mutants: mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
+# the rows run beside the proofs of the rows that resolved.tsv gives as equivalent
+.PHONY: mutants mutant-rows
+mutants: mutant-rows mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
+
+mutant-rows:
 	mkdir -p $(BUILD)/mutants
 	python3 dv/mutants/mutate.py run dv/mutants/mutants.tsv $(abspath $(BUILD))/mutants $(MUTANT_UNITS)

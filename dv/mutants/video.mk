@@ -68,10 +68,15 @@ mutant-equiv-m31:
 # M27 must be proved equivalent. With the fetch start also reset high in both
 # copies, the parity's reset value is read, and the fetch's snapshot
 # registers must fail
-mutant-equiv-m27:
+.PHONY: mutant-equiv-m27-proof mutant-equiv-m27-control
+mutant-equiv-m27: mutant-equiv-m27-proof mutant-equiv-m27-control
+
+mutant-equiv-m27-proof:
 	$(call VIDEO_EQUIV_TREE,$(VIDEO_PROOF)/M27,$(VIDEO_TOP_SOURCES),dv/mutants/equiv/M27.eqy)
 	$(VIDEO_EDIT) $(VIDEO_PROOF)/M27/gate $(VIDEO_MUTANTS) M27
 	$(call VIDEO_EQY_PASS,$(VIDEO_PROOF)/M27,M27.eqy)
+
+mutant-equiv-m27-control:
 	$(call VIDEO_EQUIV_TREE,$(VIDEO_PROOF)/M27-control,$(VIDEO_TOP_SOURCES),dv/mutants/equiv/M27.eqy)
 	$(VIDEO_EDIT) $(VIDEO_PROOF)/M27-control/gold $(VIDEO_CONTROLS) C27
 	$(VIDEO_EDIT) $(VIDEO_PROOF)/M27-control/gate $(VIDEO_MUTANTS) M27

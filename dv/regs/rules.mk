@@ -35,11 +35,15 @@ define REGS_EQUIV_TREE
 	cp dv/mutants/equiv/M42.eqy $(1)/
 endef
 
-.PHONY: mutant-equiv-m42
-mutant-equiv-m42:
+.PHONY: mutant-equiv-m42 mutant-equiv-m42-proof mutant-equiv-m42-control
+mutant-equiv-m42: mutant-equiv-m42-proof mutant-equiv-m42-control
+
+mutant-equiv-m42-proof:
 	$(call REGS_EQUIV_TREE,$(REGS_PROOF)/M42,M42)
 	cd $(REGS_PROOF)/M42 && $(EQY) -f -j 4 M42.eqy > eqy.log 2>&1 || { tail -20 eqy.log; exit 1; }
 	grep "DONE (PASS" $(REGS_PROOF)/M42/eqy.log
+
+mutant-equiv-m42-control:
 	$(call REGS_EQUIV_TREE,$(REGS_PROOF)/M42-control,M42,'<' '>')
 	cd $(REGS_PROOF)/M42-control && ! $(EQY) -f -j 4 M42.eqy > eqy.log 2>&1
 	grep -q "Failed to prove equivalence for 1/" $(REGS_PROOF)/M42-control/eqy.log
