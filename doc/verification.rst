@@ -1108,6 +1108,25 @@ stays in the design. Because the argument is not proved, the row is waived
 with this reason, which with M22 makes the two waivers that the mutant run
 allows. It is listed in the README's known issues.
 
+The rows for this release's changes were drawn from the changed lines with
+new seeds: M72 and M73 on the register file (zone corner alignment, the
+DONE_COUNT increment) and M74 and M75 on the writeback's credit reservation,
+all on ``test-regs`` or ``test-dma``. M76 and M77 on the tracker (the init
+line rule and a peak sum) run ``test-tracker``, and M78 and M79 on the
+engine's init line compare and cut line run ``test-engine``. Each was caught
+in a run of its unit's rows on its own. M39's line, a state of the tracker's
+removed carry sequence, is gone, so the run reports it as dropped.
+
+Each job of the run keeps one copy of the tree with its build folder and
+takes the rows one after another. A row's fault is taken out again after its
+run and the file is touched, so make rebuilds whatever the faulty file went
+into. Scenes and reference data, which no RTL file feeds, are built once per
+copy, and the simulator's harnesses are built from an empty folder in every
+run, because incremental rebuilds were seen to stop at the link. The rows
+that run top-level cases start first, and the rows run beside the
+equivalence proofs of the rows that ``resolved.tsv`` gives as equivalent.
+Each row's line in the output ends with the CPU seconds of its run.
+
 Run time
 ~~~~~~~~
 
