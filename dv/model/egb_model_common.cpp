@@ -141,4 +141,8 @@ bool operator==(const Gain& a, const Gain& b) {
   return a.gain == b.gain && a.init_line == b.init_line;
 }
 
+bool init_for_line(const Gain& gain, uint32_t line) {
+  return line >= gain.init_line;
+}
+
 }  // namespace egb

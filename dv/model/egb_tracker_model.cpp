@@ -147,8 +147,4 @@ Gain TrackerModel::gain() const { return state_->gain; }
 
 bool TrackerModel::frame_open() const { return state_->open; }
 
-bool init_for_line(const Gain& gain, uint32_t line) {
-  return line >= gain.init_line;
-}
-
 }  // namespace egb
