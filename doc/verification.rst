@@ -1130,39 +1130,28 @@ Each row's line in the output ends with the CPU seconds of its run.
 Run time
 ~~~~~~~~
 
-The top-level case set runs once per row on its own build of the design, so
-every row on ``test-top`` costs a whole top-level run, and the blender makes
-every top-level simulation slower. The figures below were taken on the
-shared eight-core machine at a load between 20 and 35, with ``make -j2`` as
-in CI. They are upper figures for a quiet machine.
+``.ci/run`` calls ``make ci`` with one job per core. The case runner and the
+planted-fault runner take further job slots from make's jobserver, so the
+top-level cases, the coverage run, the planted faults and the proofs share
+the cores that make was given, and each runner starts its longest work
+first (the cases in the order of ``dv/top/case_costs.txt``). Without a
+jobserver the case runner takes ``CASE_JOBS`` (4) and the fault runner
+``MUTANT_JOBS`` (4). ``ci`` starts the planted faults, the proofs and the
+coverage run ahead of the tests.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
+The top-level cases run twice in ``make ci``: in the simulator for
+``test-top``, and on the coverage build, because the simulator counts no
+coverage. ``test-mask-scipy`` reads the masks that ``test-top`` wrote rather
+than running the mask cases again.
 
-   * - Run
-     - Time
-   * - ``make -j2 test`` from a clean build
-     - stopped after 25 minutes on ``test-mask-scipy``, before
-       ``test-top`` was reached (two of its cases failed without a fault
-       before the latest fixes of the block model and the harness)
-   * - one row on ``test-top`` (M30, caught), three rows side by side
-     - 9 minutes
-   * - one row on ``test-top`` that survives (M31), three rows side by side
-     - more than 16 minutes, stopped
-   * - one row on ``mutant-test-top-chain``, three rows side by side
-     - 3 to 5 minutes
-   * - ``mutant-equiv-m31``
-     - 1.4 minutes
-   * - ``mutant-equiv-m29``
-     - 1.7 minutes
+The bound checkers hold every value that an assertion compares across an
+implication (``|=>``, ``##1``) in a flop of their own, loaded every clock.
+With ``$stable`` or ``$past`` in that place the simulator took about eight
+times longer on the top-level set (1,796 against 222 CPU seconds of
+``test-top`` on the same cases).
 
-A whole ``make -j2 mutants`` was not timed on this machine alone (see the
-README for the CI run). Three rows still run the whole top-level set
-(``test-top``). The output stage, the forks and the output port run
-``mutant-test-top-chain``, the frame controller's rows that top-level cases
-catch run ``mutant-test-top-frame``, and one gate row runs
-``mutant-test-top-gate``. Rows proved equivalent or waived are not simulated.
+The figures of a whole run are given in the README with the command that
+measured them.
 
 Planned and not yet written
 ---------------------------
