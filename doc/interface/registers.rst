@@ -12,10 +12,6 @@ that starts each frame, so a frame never sees a half-written configuration.
 Reads of a shadowed field return the shadow copy. Immediate fields act as soon
 as the write completes.
 
-The shadow classifier and the denoise blender are not part of this release.
-Their fields (shadow and denoise) are stored, read back and committed like
-every other field but have no effect.
-
 Access types
 ~~~~~~~~~~~~
 
