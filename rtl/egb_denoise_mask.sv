@@ -202,15 +202,17 @@ module egb_denoise_mask
       if (issue_pixel && mask_denoise_pix.eol) begin
         last_x_q <= col_q;
       end
-      if (issue_flush || issue_cut) begin
-        col_q <= '0;
-        line_q <= '0;
-        line_ge_q <= '0;
-      end else if (issue_step) begin
-        col_q <= row_end ? '0 : col_q + 1'b1;
-        if (row_end) begin
-          line_q <= line_q + 1'b1;
-          line_ge_q <= {line_ge_q[0], 1'b1};
+      if (issue_flush || issue_cut || issue_step) begin
+        if (issue_flush || issue_cut) begin
+          col_q <= '0;
+          line_q <= '0;
+          line_ge_q <= '0;
+        end else begin
+          col_q <= row_end ? '0 : col_q + 1'b1;
+          if (row_end) begin
+            line_q <= line_q + 1'b1;
+            line_ge_q <= {line_ge_q[0], 1'b1};
+          end
         end
       end
       pending_q <= pending_q + PENDING_W'(step_d.emit || issue_cut) - PENDING_W'(mask_mix_valid);

@@ -174,10 +174,10 @@ module egb_denoise_mix
       unique case (state_q)
         ST_EVEN: begin
           if (mask_mix_valid && mask_mix_pair.cut) begin
-            state_q <= ST_DISCARD;
             fill_last_x_q <= mask_mix_pair.last_x;
-          end else if (take_even) begin
-            state_q <= ST_ODD;
+          end
+          if ((mask_mix_valid && mask_mix_pair.cut) || take_even) begin
+            state_q <= (mask_mix_valid && mask_mix_pair.cut) ? ST_DISCARD : ST_ODD;
           end
         end
         ST_ODD: begin

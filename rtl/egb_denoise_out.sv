@@ -31,6 +31,7 @@ module egb_denoise_out
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [OUT_INDEX_W-1:0] INDEX_LAST = OUT_INDEX_W'(OUT_BEATS - 1);
+  localparam int unsigned INDEX_SPAN = 2 ** OUT_INDEX_W;
 
   typedef egb_denoise_beat_t [OUT_BEATS-1:0] word_t;
 
@@ -58,6 +59,7 @@ module egb_denoise_out
   word_t ram_rdata;
   logic [OUT_INDEX_W-1:0] index_q;
   logic in_line_q;
+  egb_denoise_beat_t head_beats[INDEX_SPAN];
   egb_denoise_beat_t head;
   logic take;
 
@@ -145,9 +147,13 @@ module egb_denoise_out
     end
   end
 
+  // the index wraps at the last beat, and index values past it read the last beat
+  for (genvar beat = 0; beat < INDEX_SPAN; beat++) begin : g_head
+    assign head_beats[beat] = queue_q[0][(beat<OUT_BEATS)?beat : OUT_BEATS-1];
+  end
+
   // a line starts only when all of it is held
-  // the index wraps at the last beat, and the clamp shows the read in range to synthesis
-  assign head = queue_q[0][(index_q<INDEX_LAST)?index_q : INDEX_LAST];
+  assign head = head_beats[index_q];
   assign m_axis_video_tvalid = (queue_count_q != '0) && (in_line_q || (lines_ready_q != '0));
   assign m_axis_video_tdata = {{(AXIS_DATA_W - 2 * PIX_W) {1'b0}}, head.chroma, head.luma};
   assign m_axis_video_tuser = head.tuser;

@@ -335,10 +335,8 @@ module egb_denoise_window
       credit_q <= (32'(delay_count) + 32'(pending_q) + 4) <= DELAY_DEPTH;
       running_q <= 1'b1;
       gap_q <= issue_step || issue_cut || issue_flush;
-      if (take_even) begin
-        even_valid_q <= 1'b1;
-      end else if (issue_pixel || issue_cut) begin
-        even_valid_q <= 1'b0;
+      if (take_even || issue_pixel || issue_cut) begin
+        even_valid_q <= take_even;
       end
       if (reader_reset) begin
         col_q <= '0;

@@ -15,8 +15,10 @@ module egb_fifo #(
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned PTR_SPAN = 2 ** PTR_W;
 
   logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] read_entries[PTR_SPAN];
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
@@ -27,9 +29,13 @@ module egb_fifo #(
   assign pop_valid = (count_q != '0);
   assign push_fire = push_valid && push_ready;
   assign pop_fire = pop_valid && pop_ready;
-  // the pointers wrap at the last entry, and the clamp shows the read in range to synthesis
-  assign pop_data = mem_q[(rd_ptr_q<PTR_W'(DEPTH-1))?rd_ptr_q : PTR_W'(DEPTH-1)];
+  assign pop_data = read_entries[rd_ptr_q];
   assign count = count_q;
+
+  // the pointers wrap at the last entry, and pointer values past it read the last entry
+  for (genvar entry = 0; entry < PTR_SPAN; entry++) begin : g_read
+    assign read_entries[entry] = mem_q[(entry<DEPTH)?entry : DEPTH-1];
+  end
 
   // storage
   always_ff @(posedge clk) begin

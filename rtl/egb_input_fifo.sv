@@ -21,6 +21,7 @@ module egb_input_fifo #(
   localparam int unsigned RAM_COUNT_W = $clog2(RAM_WORDS + 1);
   localparam int unsigned INDEX_W = $clog2(WORD_ENTRIES + 1);
   localparam int unsigned SLOTS = 2;
+  localparam int unsigned INDEX_SPAN = 2 ** INDEX_W;
 
   typedef logic [WORD_ENTRIES-1:0][ENTRY_W-1:0] word_t;
 
@@ -58,6 +59,7 @@ module egb_input_fifo #(
   logic [SLOTS-1:0][INDEX_W-1:0] slot_count_q;
   logic [SLOTS-1:0] slot_valid_q;
   logic [INDEX_W-1:0] read_index_q;
+  logic [ENTRY_W-1:0] head_entries[INDEX_SPAN];
   logic [1:0] slot_used;
   logic slot_head_done;
   logic incoming_valid;
@@ -183,9 +185,12 @@ module egb_input_fifo #(
   assign incoming_count = ram_read_pending_q ? INDEX_W'(WORD_ENTRIES) : write_count_q;
 
   assign pop_valid = slot_valid_q[0];
-  // the index stays below the slot's count, and the clamp shows the read in range to synthesis
-  assign pop_data = slot_q[0][(read_index_q < INDEX_W'(WORD_ENTRIES - 1)) ? read_index_q
-      : INDEX_W'(WORD_ENTRIES - 1)];
+  assign pop_data = head_entries[read_index_q];
+
+  // the index stays below the slot's count, and index values past the word read its last entry
+  for (genvar entry = 0; entry < INDEX_SPAN; entry++) begin : g_head
+    assign head_entries[entry] = slot_q[0][(entry<WORD_ENTRIES)?entry : WORD_ENTRIES-1];
+  end
   assign slot_head_done = pop_fire && (read_index_q == slot_count_q[0] - 1'b1);
 
   always_ff @(posedge clk) begin

@@ -14,8 +14,10 @@ module egb_line_map
 
   // a guard older than this is dropped, long after every earlier frame closed
   localparam logic [FRAME_SEQ_W-1:0] GUARD_FRAMES = FRAME_SEQ_W'(64);
+  localparam int unsigned LINE_SPAN = 2 ** COORD_W;
 
   logic [MAX_HEIGHT-1:0] map_q;
+  logic [LINE_SPAN-1:0] lookup_map;
   logic guard_q;
   logic [FRAME_SEQ_W-1:0] guard_seq_q;
   logic [FRAME_SEQ_W-1:0] report_age;
@@ -57,6 +59,13 @@ module egb_line_map
     end
   end
 
-  assign lookup_init = (lookup_line < COORD_W'(MAX_HEIGHT)) ? map_q[lookup_line] : 1'b1;
+  // lines past the map read as initialized
+  if (LINE_SPAN > MAX_HEIGHT) begin : g_pad
+    assign lookup_map = {{(LINE_SPAN - MAX_HEIGHT) {1'b1}}, map_q};
+  end else begin : g_full
+    assign lookup_map = map_q;
+  end
+
+  assign lookup_init = lookup_map[lookup_line];
 
 endmodule

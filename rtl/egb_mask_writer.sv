@@ -119,12 +119,14 @@ module egb_mask_writer
       burst_open_q <= 1'b0;
       burst_addr_q <= '0;
       burst_len_q  <= '0;
-    end else if (word_fire) begin
-      burst_open_q <= !burst_close;
-      burst_addr_q <= burst_start;
-      burst_len_q  <= burst_len;
-    end else if (flush_fire) begin
-      burst_open_q <= 1'b0;
+    end else begin
+      if (word_fire || flush_fire) begin
+        burst_open_q <= word_fire && !burst_close;
+      end
+      if (word_fire) begin
+        burst_addr_q <= burst_start;
+        burst_len_q  <= burst_len;
+      end
     end
   end
 

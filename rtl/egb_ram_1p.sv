@@ -13,6 +13,7 @@ module egb_ram_1p #(
 
   localparam int unsigned BITS = WIDTH * DEPTH;
   localparam int unsigned FLOP_LIMIT = 4096;
+  localparam int unsigned ADDR_SPAN = 2 ** ADDR_W;
 
 `ifdef EGB_RAM_MACROS
   localparam bit WIDE = (WIDTH > 64);
@@ -22,39 +23,55 @@ module egb_ram_1p #(
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned ROW_SPAN = (ROWS > 1) ? 2 ** ROW_W : 1;
 `endif
 
   if (BITS <= FLOP_LIMIT) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] read_rows[ADDR_SPAN];
+
+    // addresses past the last entry read the last entry
+    for (genvar entry = 0; entry < ADDR_SPAN; entry++) begin : g_read
+      assign read_rows[entry] = mem_q[(entry<DEPTH)?entry : DEPTH-1];
+    end
 
     always_ff @(posedge clk) begin
       if (req) begin
         if (write) begin
           mem_q[addr] <= wdata;
         end else begin
-          rdata <= mem_q[addr];
+          rdata <= read_rows[addr];
         end
       end
     end
   end else begin : g_array
 `ifdef EGB_RAM_MACROS
-    logic [ROWS-1:0][COLS*MACRO_W-1:0] row_rdata;
+    logic [ROW_SPAN-1:0][COLS*MACRO_W-1:0] row_rdata;
     logic [ROW_W-1:0] row_sel;
-    logic [ROW_W-1:0] row_sel_q;
     logic [COLS*MACRO_W-1:0] wdata_wide;
 
     assign wdata_wide = (COLS * MACRO_W)'(wdata);
 
+    // row select, rows past the last macro row read zero
     if (ROWS > 1) begin : g_row_sel
+      logic [ROW_W-1:0] row_sel_q;
+
       assign row_sel = addr[ADDR_W-1:MACRO_A];
+
+      always_ff @(posedge clk) begin
+        if (req && !write) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      for (genvar row = ROWS; row < ROW_SPAN; row++) begin : g_no_row
+        assign row_rdata[row] = '0;
+      end
+
+      assign rdata = row_rdata[row_sel_q][WIDTH-1:0];
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (req && !write) begin
-        row_sel_q <= row_sel;
-      end
+      assign rdata   = row_rdata[0][WIDTH-1:0];
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -102,9 +119,9 @@ module egb_ram_1p #(
       end
     end
 
-    assign rdata = row_rdata[row_sel_q][WIDTH-1:0];
 `else
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    // sized to the whole address range, so that every read stays in the array
+    logic [WIDTH-1:0] mem_q[ADDR_SPAN];
 
     always_ff @(posedge clk) begin
       if (req) begin

@@ -309,37 +309,37 @@ module egb_shadow
       pending_q <= '0;
     end else begin
       state_q <= state_d;
-      if (reader_reset) begin
-        col_q <= '0;
-        col_prev_q <= '0;
-        line_q <= '0;
-        line_prev_q <= '0;
-        line_prev2_q <= '0;
-        line_ge1_q <= 1'b0;
-        line_ge2_q <= 1'b0;
-        pos_q <= '0;
-        word_q <= '0;
-      end else if (issue_step) begin
-        col_prev_q <= col_q;
-        col_q <= row_end ? '0 : col_q + 1'b1;
-        pos_q <= word_end ? '0 : pos_q + 1'b1;
-        if (row_end) begin
+      if (reader_reset || issue_step) begin
+        if (reader_reset) begin
+          col_q <= '0;
+          col_prev_q <= '0;
+          line_q <= '0;
+          line_prev_q <= '0;
+          line_prev2_q <= '0;
+          line_ge1_q <= 1'b0;
+          line_ge2_q <= 1'b0;
+          pos_q <= '0;
           word_q <= '0;
-        end else if (pos_q == WORD_POS_LAST) begin
-          word_q <= word_q + 1'b1;
-        end
-        if (row_end) begin
-          line_q <= line_q + 1'b1;
-          line_prev_q <= line_q;
-          line_prev2_q <= line_prev_q;
-          line_ge1_q <= 1'b1;
-          line_ge2_q <= line_ge1_q;
+        end else begin
+          col_prev_q <= col_q;
+          col_q <= row_end ? '0 : col_q + 1'b1;
+          pos_q <= word_end ? '0 : pos_q + 1'b1;
+          if (row_end) begin
+            word_q <= '0;
+          end else if (pos_q == WORD_POS_LAST) begin
+            word_q <= word_q + 1'b1;
+          end
+          if (row_end) begin
+            line_q <= line_q + 1'b1;
+            line_prev_q <= line_q;
+            line_prev2_q <= line_prev_q;
+            line_ge1_q <= 1'b1;
+            line_ge2_q <= line_ge1_q;
+          end
         end
       end
-      if (issue_output && !out_take) begin
-        pending_q <= pending_q + 1'b1;
-      end else if (!issue_output && out_take) begin
-        pending_q <= pending_q - 1'b1;
+      if (issue_output != out_take) begin
+        pending_q <= issue_output ? pending_q + 1'b1 : pending_q - 1'b1;
       end
     end
   end

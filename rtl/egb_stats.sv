@@ -57,7 +57,6 @@ module egb_stats
   egb_mask_pix_t in_q;
   logic move;
   logic pix_move;
-  logic cut_move;
   // only the bases, the stride and the zones are read
   /* verilator lint_off UNUSEDSIGNAL */
   egb_cfg_t in_cfg;
@@ -135,7 +134,6 @@ module egb_stats
       (tile_col[TILE_COL_W-1:ENTRY_SHIFT] >= tile_word_q));
   assign move = in_valid_q && !tile_block && (!wants_word || (mw_stats_ready && !tile_busy));
   assign pix_move = move && !in_q.cut;
-  assign cut_move = move && in_q.cut;
 
   // frame settings, taken with the first pixel
   assign in_cfg = eng_snap[in_q.parity].cfg;
@@ -169,21 +167,17 @@ module egb_stats
       line_addr_q <= '0;
       line_open_q <= 1'b0;
       acc_open_q <= 1'b0;
-    end else if (cut_move) begin
-      acc_q <= '0;
-      line_open_q <= 1'b0;
-      acc_open_q <= 1'b0;
-    end else if (pix_move) begin
-      acc_q <= wants_word ? '0 : acc_next;
-      line_open_q <= !in_q.eol;
-      acc_open_q <= !wants_word;
-      if (in_q.sof) begin
+    end else if (move) begin
+      acc_q <= (in_q.cut || wants_word) ? '0 : acc_next;
+      line_open_q <= !in_q.cut && !in_q.eol;
+      acc_open_q <= !in_q.cut && !wants_word;
+      if (pix_move && in_q.sof) begin
         word_addr_q <= mask_base;
         line_addr_q <= mask_base;
-      end else if (in_q.eol) begin
+      end else if (pix_move && in_q.eol) begin
         word_addr_q <= line_addr_next;
         line_addr_q <= line_addr_next;
-      end else if (wants_word) begin
+      end else if (pix_move && wants_word) begin
         word_addr_q <= word_addr_q + 1'b1;
       end
     end

@@ -52,7 +52,6 @@ module egb_tracker_div
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q  <= DIV_IDLE;
-      step_q   <= '0;
       div_done <= 1'b0;
     end else begin
       div_done <= 1'b0;
@@ -60,11 +59,9 @@ module egb_tracker_div
         DIV_IDLE: begin
           if (div_start) begin
             state_q <= DIV_SHIFT;
-            step_q  <= '0;
           end
         end
         DIV_SHIFT: begin
-          step_q <= step_q + 1'b1;
           if (step_q == LAST_STEP) begin
             state_q <= DIV_ROUND_CMP;
           end
@@ -83,7 +80,19 @@ module egb_tracker_div
     end
   end
 
-  // datapath
+  // the step count rests at zero outside the shift
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+    end else if (state_q == DIV_SHIFT) begin
+      step_q <= step_q + 1'b1;
+    end else begin
+      step_q <= '0;
+    end
+  end
+
+  // datapath, the load and the shift exclude each other and stay separate ifs, so that
+  // synthesis builds no x default for neither
   always_ff @(posedge clk) begin
     if (state_q == DIV_IDLE && div_start) begin
       dividend_q <= {div_numerator, {GAIN_FRAC{1'b0}}};
@@ -91,7 +100,9 @@ module egb_tracker_div
       remainder_q <= '0;
       quotient_q <= '0;
       overflow_q <= 1'b0;
-    end else if (state_q == DIV_SHIFT) begin
+    end
+
+    if (state_q == DIV_SHIFT) begin
       dividend_q  <= {dividend_q[DIVIDEND_W-2:0], 1'b0};
       remainder_q <= fits ? trial[TRK_SUM_W-1:0] : partial[TRK_SUM_W-1:0];
       quotient_q  <= {quotient_q[GAIN_W-2:0], fits};
