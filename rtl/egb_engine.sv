@@ -81,6 +81,7 @@ module egb_engine
   egb_fetch_rec_t hold_rec_q;
   logic [GAIN_W-1:0] hold_gain_q;
   logic hold_line_init_q;
+  logic hold_line_fresh_q;
   logic odd_valid_q;
   egb_engine_beat_t odd_beat_q;
   egb_engine_pair_t odd_pair_q;
@@ -184,10 +185,8 @@ module egb_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
-    end else if (even_issue) begin
-      hold_valid_q <= 1'b1;
-    end else if (pair_launch) begin
-      hold_valid_q <= 1'b0;
+    end else if (even_issue || pair_launch) begin
+      hold_valid_q <= even_issue;
     end
   end
 
@@ -197,8 +196,14 @@ module egb_engine
       hold_rec_q <= fetch_eng_rec;
       hold_gain_q <= gain_frame.gain;
       hold_line_init_q <= (fc_eng_pix.line >= gain_frame.init_line);
+      hold_line_fresh_q <= (fc_eng_pix.line >= gain_frame.fresh_line);
     end
   end
+
+  // the lines that the previous frame initialized already hold the lighting of its gain
+  logic [GAIN_W-1:0] hold_pair_gain;
+
+  assign hold_pair_gain = (hold_line_fresh_q && !hold_line_init_q) ? GAIN_ONE : hold_gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +220,7 @@ module egb_engine
       odd_beat_q.phantom <= half_pair;
       odd_pair_q <= pair_info;
       odd_model_q <= hold_rec_q.rec.pix1;
-      odd_gain_q <= hold_gain_q;
+      odd_gain_q <= hold_pair_gain;
     end
   end
 
@@ -362,10 +367,8 @@ module egb_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_line_q <= '0;
-    end else if (cut_issue) begin
-      cut_line_q <= '0;
-    end else if (even_issue || odd_issue) begin
-      cut_line_q <= fc_eng_pix.eof ? '0
+    end else if (cut_issue || even_issue || odd_issue) begin
+      cut_line_q <= (cut_issue || fc_eng_pix.eof) ? '0
           : (fc_eng_pix.eol ? fc_eng_pix.line + COORD_W'(1) : fc_eng_pix.line);
     end
   end
@@ -387,27 +390,42 @@ module egb_engine
     end
   end
 
-  always_ff @(posedge clk) begin
+  egb_engine_beat_t issue_beat;
+  egb_engine_pair_t issue_pair;
+  egb_pix_model_t issue_model;
+  logic [GAIN_W-1:0] issue_gain;
+
+  // the odd pixel of a pair, its even pixel, or a cut marker
+  always_comb begin
     if (odd_valid_q) begin
-      beat_s0  <= odd_beat_q;
-      pair_s0  <= odd_pair_q;
-      model_s0 <= odd_model_q;
-      gain_s0  <= odd_gain_q;
+      issue_beat  = odd_beat_q;
+      issue_pair  = odd_pair_q;
+      issue_model = odd_model_q;
+      issue_gain  = odd_gain_q;
     end else if (pair_launch) begin
-      beat_s0.pix <= hold_pix_q;
-      beat_s0.odd <= 1'b0;
-      beat_s0.phantom <= 1'b0;
-      pair_s0 <= pair_info;
-      model_s0 <= hold_rec_q.rec.pix0;
-      gain_s0 <= hold_gain_q;
-    end else if (cut_issue) begin
-      beat_s0.pix <= fc_eng_pix;
-      beat_s0.pix.line <= cut_line_q;
-      beat_s0.odd <= 1'b0;
-      beat_s0.phantom <= 1'b0;
-      pair_s0 <= '0;
-      model_s0 <= '0;
-      gain_s0 <= GAIN_ONE;
+      issue_beat.pix = hold_pix_q;
+      issue_beat.odd = 1'b0;
+      issue_beat.phantom = 1'b0;
+      issue_pair = pair_info;
+      issue_model = hold_rec_q.rec.pix0;
+      issue_gain = hold_pair_gain;
+    end else begin
+      issue_beat.pix = fc_eng_pix;
+      issue_beat.pix.line = cut_line_q;
+      issue_beat.odd = 1'b0;
+      issue_beat.phantom = 1'b0;
+      issue_pair = '0;
+      issue_model = '0;
+      issue_gain = GAIN_ONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s0) begin
+      beat_s0  <= issue_beat;
+      pair_s0  <= issue_pair;
+      model_s0 <= issue_model;
+      gain_s0  <= issue_gain;
     end
   end
 
@@ -443,10 +461,8 @@ module egb_engine
       flight_empty_q <= '1;
     end else begin
       for (int parity = 0; parity < 2; parity++) begin
-        if (flight_in[parity] && !flight_out[parity]) begin
-          flight_empty_q[parity] <= 1'b0;
-        end else if (flight_out[parity] && !flight_in[parity]) begin
-          flight_empty_q[parity] <= (flight_q[parity] == FLIGHT_W'(1));
+        if (flight_in[parity] != flight_out[parity]) begin
+          flight_empty_q[parity] <= flight_out[parity] && (flight_q[parity] == FLIGHT_W'(1));
         end
       end
     end

@@ -247,6 +247,7 @@ package egb_pkg;
   typedef struct packed {
     logic [GAIN_W-1:0]  gain;
     logic [COORD_W-1:0] init_line;
+    logic [COORD_W-1:0] fresh_line;
   } egb_gain_t;
 
   // writeback to fetch

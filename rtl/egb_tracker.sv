@@ -83,6 +83,7 @@ module egb_tracker
 
   // histogram
   trk_bin_t [TRK_BINS-1:0] bin_q;
+  trk_bin_t [TRK_BIN_SPAN-1:0] bin_view;
   logic [TRK_COUNT_W-1:0] stable_total_q;
   logic [TRK_COUNT_W-1:0] max_count_q;
   logic [TRK_BIN_W-1:0] fullest_q;
@@ -320,15 +321,20 @@ module egb_tracker
   end
 
   // peak bins
-  // the clamps show every read in range to synthesis, an end bin's missing neighbour reads as zero
+  // every bin index reads the zero-padded view, where an end bin's missing neighbour reads as zero
+  always_comb begin
+    bin_view = '0;
+    bin_view[TRK_BINS-1:0] = bin_q;
+  end
+
   assign below_bin = fullest_q - 1'b1;
   assign above_bin = fullest_q + 1'b1;
 
   always_ff @(posedge clk) begin
     if (state_q == TRK_SELECT) begin
-      peak_q[0] <= (fullest_q == '0) ? '0 : bin_q[(below_bin < TRK_BIN_LAST) ? below_bin : TRK_BIN_LAST];
-      peak_q[1] <= bin_q[(fullest_q<TRK_BIN_LAST)?fullest_q : TRK_BIN_LAST];
-      peak_q[2] <= (fullest_q == TRK_BIN_LAST) ? '0 : bin_q[(above_bin < TRK_BIN_LAST) ? above_bin : TRK_BIN_LAST];
+      peak_q[0] <= bin_view[below_bin];
+      peak_q[1] <= bin_view[fullest_q];
+      peak_q[2] <= bin_view[above_bin];
       // unfinished lines that missed a gain other than one wait for their initialization
       init_next_q <= ((gain_q.gain != GAIN_ONE) || (cut_line_q >= gain_q.init_line)) ? cut_line_q
           : gain_q.init_line;
@@ -381,10 +387,15 @@ module egb_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_new_q <= GAIN_ONE;
-    end else if (state_q == TRK_MAJORITY_CMP) begin
-      gain_new_q <= GAIN_ONE;
-    end else if (state_q == TRK_CLAMP && !in_band_q) begin
-      gain_new_q <= (floor_clamped_q > clamp_hi_q) ? clamp_hi_q : floor_clamped_q;
+    end else begin
+      // the loads exclude each other, and separate ifs leave synthesis no x default for neither
+      if (state_q == TRK_MAJORITY_CMP) begin
+        gain_new_q <= GAIN_ONE;
+      end
+
+      if (state_q == TRK_CLAMP && !in_band_q) begin
+        gain_new_q <= (floor_clamped_q > clamp_hi_q) ? clamp_hi_q : floor_clamped_q;
+      end
     end
   end
 
@@ -394,6 +405,7 @@ module egb_tracker
       ready_q <= 1'b1;
       gain_q.gain <= GAIN_ONE;
       gain_q.init_line <= TRK_LINE_NONE;
+      gain_q.fresh_line <= TRK_LINE_NONE;
     end else begin
       if (sample_end) begin
         ready_q <= 1'b0;
@@ -404,6 +416,7 @@ module egb_tracker
       if (state_q == TRK_COMMIT) begin
         gain_q.gain <= gain_new_q;
         gain_q.init_line <= frame_cut_q ? init_next_q : TRK_LINE_NONE;
+        gain_q.fresh_line <= gain_q.init_line;
       end
     end
   end

@@ -6,7 +6,7 @@ package egb_tracker_pkg;
   localparam int unsigned TRK_BINS = 40;
   localparam int unsigned TRK_BIN_W = 6;
   localparam logic [TRK_BIN_W-1:0] TRK_BIN_CENTER = 6'd20;
-  localparam logic [TRK_BIN_W-1:0] TRK_BIN_LAST = 6'(TRK_BINS - 1);
+  localparam int unsigned TRK_BIN_SPAN = 2 ** TRK_BIN_W;
   localparam int unsigned TRK_COUNT_W = 23;
   localparam int unsigned TRK_SUM_W = 33;
 

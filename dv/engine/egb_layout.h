@@ -144,7 +144,7 @@ inline const Layout& sample_layout() {
 
 inline const Layout& gain_layout() {
   static const Layout layout{
-      {"gain", 16}, {"init_line", 12}};
+      {"gain", 16}, {"init_line", 12}, {"fresh_line", 12}};
   return layout;
 }
 

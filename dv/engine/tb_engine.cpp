@@ -1,9 +1,11 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <limits>
 #include <memory>
 #include <string>
 #include <vector>
@@ -25,6 +27,65 @@ namespace {
 
 using egb::Layout;
 using egb::Packed;
+
+// Cycles from the odd pixel or cut marker being taken to each output, as in
+// Microarchitecture, Pipelines and latencies, and the E of Video streams and
+// frames, Minimum blanking. The cut marker keeps the offsets from a pair that
+// Pixel processing, Issue and latency gives it.
+constexpr uint64_t kEvenLatency = 11;
+constexpr uint64_t kOddLatency = 12;
+constexpr uint64_t kRecordLatency = 30;
+constexpr uint64_t kCutLatency = kEvenLatency;
+constexpr uint64_t kCutRecordLatency = kRecordLatency - 1;
+
+// outputs timed against the issue of their pair
+enum Output {
+  kEvenResult,
+  kEvenSample,
+  kOddResult,
+  kOddSample,
+  kPairRecord,
+  kHalfResult,
+  kHalfSample,
+  kHalfRecord,
+  kCutResult,
+  kCutSample,
+  kCutRecord,
+  kOutputs
+};
+
+const char* output_name(int output) {
+  static const char* const names[] = {
+      "even result", "even sample", "odd result",  "odd sample",
+      "pair record", "half result", "half sample", "half record",
+      "cut result",  "cut sample",  "cut record"};
+  return names[output];
+}
+
+uint64_t expected_latency(int output) {
+  switch (output) {
+    case kEvenResult:
+    case kEvenSample:
+    case kHalfResult:
+    case kHalfSample:
+      return kEvenLatency;
+    case kOddResult:
+    case kOddSample:
+      return kOddLatency;
+    case kPairRecord:
+    case kHalfRecord:
+      return kRecordLatency;
+    case kCutResult:
+    case kCutSample:
+      return kCutLatency;
+    default:
+      return kCutRecordLatency;
+  }
+}
+
+enum Stream { kResults, kSamples, kRecords };
+
+constexpr uint64_t kNotTaken = std::numeric_limits<uint64_t>::max();
 
 // port access
 template <std::size_t N>
@@ -71,6 +132,9 @@ struct Beat {
   bool cut = false;
   egb::PixelIn pix;
   int frame = 0;
+  int pair = -1;
+  // the half pair that a cut marker completes
+  int half_pair = -1;
 };
 
 struct Fetch {
@@ -85,6 +149,7 @@ struct Fetch {
 struct FrameGain {
   uint32_t gain = egb::kGainOne;
   uint32_t init_line = 4095;
+  uint32_t fresh_line = 4095;
 };
 
 struct Frame {
@@ -100,10 +165,12 @@ struct Frame {
 struct ExpResult {
   egb::Result res;
   int pair;
+  int pixel;
 };
 struct ExpSample {
   egb::TrackSample sample;
   int pair;
+  int pixel;
 };
 struct ExpWb {
   egb::WbRec wb;
@@ -216,6 +283,9 @@ class Bench {
   egb::Result get_result(const Packed& value);
   egb::TrackSample get_sample(const Packed& value);
   egb::WbRec get_wb(const Packed& value);
+  int output_kind(int pair, int pixel, Stream stream) const;
+  void check_latency(int pair, int pixel, Stream stream);
+  void report_latency();
 
   egb::Rng rng_;
   uint64_t seed_;
@@ -250,6 +320,10 @@ class Bench {
     kGainAbove,
     kGainBelow,
     kInitLine,
+    kFreshBefore,
+    kFreshInside,
+    kFreshBeyond,
+    kFreshEmpty,
     kColorPair,
     kMonoPair,
     kChromaForeground,
@@ -308,6 +382,16 @@ class Bench {
   uint64_t refused_marker_ = 0;
 
   std::vector<size_t> pairs_before_beat_;
+
+  // cycle in which each pair's odd pixel or cut marker was taken, and for a
+  // half pair the first cycle its marker was offered
+  std::vector<uint64_t> taken_;
+  struct LatencyRange {
+    uint64_t count = 0;
+    uint64_t low = kNotTaken;
+    uint64_t high = 0;
+  };
+  LatencyRange latency_[kOutputs];
 
   // records the engine may have taken once the current beat is issued
   size_t popped_limit() const {
@@ -380,6 +464,14 @@ FrameGain Bench::random_gain(uint32_t height) {
   } else {
     g.gain = any_gain();
     g.init_line = rng_.below(4) == 0 ? 4095 : rng_.below(height + 1);
+  }
+
+  // fresh lines before, at and past the init line
+  uint32_t fresh = rng_.below(5);
+  if (fresh == 1) {
+    g.fresh_line = rng_.below(height + 1);
+  } else if (fresh >= 2) {
+    g.fresh_line = rng_.below(std::min(g.init_line, height) + 1);
   }
   return g;
 }
@@ -719,7 +811,11 @@ void Bench::build() {
       }
       pc.fetched = fetch.rec;
       pc.err = fetch.err;
-      pc.gain = frame.gain.gain;
+      egb::Gain frame_gain;
+      frame_gain.gain = frame.gain.gain;
+      frame_gain.init_line = frame.gain.init_line;
+      frame_gain.fresh_line = frame.gain.fresh_line;
+      pc.gain = egb::gain_for_line(frame_gain, pc.pix[0].line);
       const int pair_index = static_cast<int>(pairs_.size());
       pairs_.push_back(pc);
       fetches_.push_back(fetch);
@@ -739,11 +835,12 @@ void Bench::build() {
       cover_pair(frame, pc, out);
       const int produced = pc.half ? 1 : 2;
       for (int p = 0; p < produced; ++p) {
-        exp_results_.push_back({out.res[p], pair_index});
-        exp_samples_.push_back({out.trk[p], pair_index});
+        exp_results_.push_back({out.res[p], pair_index, p});
+        exp_samples_.push_back({out.trk[p], pair_index, p});
         Beat beat;
         beat.pix = pc.pix[p];
         beat.frame = f;
+        beat.pair = pair_index;
         beats_.push_back(beat);
       }
       exp_wbs_.push_back({out.wb, pair_index});
@@ -756,21 +853,24 @@ void Bench::build() {
       marker.frame = f;
       marker.pix.parity = frame.parity;
       marker.pix.line = pixels[last].line + (pixels[last].eol ? 1 : 0);
-      beats_.push_back(marker);
       PairCase pc;
       pc.frame = f;
       pc.marker = true;
       pc.pix[0] = marker.pix;
       const int pair_index = static_cast<int>(pairs_.size());
+      if (pairs_.back().half) marker.half_pair = pair_index - 1;
+      marker.pair = pair_index;
+      beats_.push_back(marker);
       pairs_.push_back(pc);
-      exp_results_.push_back({egb::cut_result(frame.cfg, marker.pix), pair_index});
-      exp_samples_.push_back({egb::cut_sample(marker.pix), pair_index});
+      exp_results_.push_back({egb::cut_result(frame.cfg, marker.pix), pair_index, 0});
+      exp_samples_.push_back({egb::cut_sample(marker.pix), pair_index, 0});
       exp_wbs_.push_back({egb::cut_wb(marker.pix), pair_index});
       ++exp_cuts_;
       if (pixels[last].x & 1) ++cover_[kCutAfterOdd];
       if (pixels[last].eol) ++cover_[kCutAtLineEnd];
     }
   }
+  taken_.assign(pairs_.size(), kNotTaken);
   size_t evens = 0;
   for (const Beat& beat : beats_) {
     pairs_before_beat_.push_back(evens);
@@ -783,6 +883,7 @@ const char* Bench::bin_name(int bin) {
       "match0",    "match1",     "match2",     "replace",    "nomatch_frozen",
       "init_flag", "init_err",   "init_count0", "init_pad",  "frozen",
       "padding",   "fast_rate",  "gain_above", "gain_below", "init_line",
+      "fresh_before", "fresh_inside", "fresh_beyond", "fresh_empty",
       "color",     "mono",       "chroma_fg",  "stable",     "half_pair",
       "cut_odd",   "cut_eol",    "weights_past_one", "luma0",  "luma1023",
       "sort_coarse", "sort_clamp", "near_unmatched", "far_matched"};
@@ -802,6 +903,21 @@ void Bench::cover_pair(const Frame& frame, const PairCase& pc,
   if (pc.gain > egb::kGainOne) ++cover_[kGainAbove];
   if (pc.gain < egb::kGainOne) ++cover_[kGainBelow];
   if (line_init && !pc.pix[0].init && !pc.pix[1].init) ++cover_[kInitLine];
+
+  // pairs around the fresh lines under a gain other than one
+  const uint32_t line = pc.pix[0].line;
+  const FrameGain& g = frame.gain;
+  const bool other_init = pc.pix[0].init || pc.pix[1].init || pc.err ||
+                          pc.fetched.count == 0;
+  if (g.gain != egb::kGainOne && !other_init && g.fresh_line < g.init_line) {
+    if (line < g.fresh_line) ++cover_[kFreshBefore];
+    if (line >= g.fresh_line && line < g.init_line) ++cover_[kFreshInside];
+    if (line >= g.init_line) ++cover_[kFreshBeyond];
+  }
+  if (g.gain != egb::kGainOne && !other_init && g.fresh_line >= g.init_line &&
+      g.fresh_line < frame.cfg.height && line < g.init_line) {
+    ++cover_[kFreshEmpty];
+  }
   ++cover_[frame.cfg.color ? kColorPair : kMonoPair];
   if (!init && pc.fetched.count < frame.cfg.fast_count &&
       egb::fast_rate(pc.fetched.count) > frame.cfg.alpha) {
@@ -903,6 +1019,57 @@ egb::WbRec Bench::get_wb(const Packed& v) {
   return w;
 }
 
+int Bench::output_kind(int pair, int pixel, Stream stream) const {
+  const PairCase& pc = pairs_[pair];
+  if (pc.marker) {
+    return stream == kResults ? kCutResult
+                              : (stream == kSamples ? kCutSample : kCutRecord);
+  }
+  if (stream == kRecords) return pc.half ? kHalfRecord : kPairRecord;
+  if (pc.half) return stream == kResults ? kHalfResult : kHalfSample;
+  if (pixel == 0) return stream == kResults ? kEvenResult : kEvenSample;
+  return stream == kResults ? kOddResult : kOddSample;
+}
+
+void Bench::check_latency(int pair, int pixel, Stream stream) {
+  const int kind = output_kind(pair, pixel, stream);
+  ++checks_;
+  if (taken_[pair] == kNotTaken) {
+    fail(std::string(output_name(kind)) + " before its pair was taken");
+    report_pair(pair);
+    return;
+  }
+  const uint64_t latency = cycle_ - taken_[pair];
+  LatencyRange& range = latency_[kind];
+  ++range.count;
+  range.low = std::min(range.low, latency);
+  range.high = std::max(range.high, latency);
+  if (latency != expected_latency(kind)) {
+    char text[120];
+    std::snprintf(text, sizeof text,
+                  "%s %" PRIu64 " cycles after issue, expected %" PRIu64,
+                  output_name(kind), latency, expected_latency(kind));
+    fail(text);
+    report_pair(pair);
+  }
+}
+
+// every kind must have been timed
+void Bench::report_latency() {
+  std::printf("latency:");
+  for (int kind = 0; kind < kOutputs; ++kind) {
+    const LatencyRange& range = latency_[kind];
+    std::printf(" %s", output_name(kind));
+    if (range.count == 0) {
+      ++failures_;
+      std::printf(" (UNTIMED)");
+      continue;
+    }
+    std::printf(" %" PRIu64 "..%" PRIu64, range.low, range.high);
+  }
+  std::printf("\n");
+}
+
 void Bench::fail(const std::string& what) {
   ++failures_;
   if (failures_ <= 12) {
@@ -915,9 +1082,10 @@ void Bench::report_pair(int index) {
   if (failures_ > 12) return;
   const PairCase& pc = pairs_[index];
   const Frame& frame = frames_[pc.frame];
-  std::printf("  frame %d parity %d cut %d gain %04x init line %u used %04x\n",
+  std::printf("  frame %d parity %d cut %d gain %04x init line %u fresh line %u"
+              " used %04x\n",
               pc.frame, frame.parity, frame.cut, frame.gain.gain,
-              frame.gain.init_line, pc.gain);
+              frame.gain.init_line, frame.gain.fresh_line, pc.gain);
   std::printf("  %s\n", describe_config(frame.cfg).c_str());
   if (pc.marker) {
     std::printf("  cut marker line %u\n", pc.pix[0].line);
@@ -966,6 +1134,9 @@ void Bench::drive() {
     } else {
       beat_valid_ = true;
       const Beat& beat = beats_[beat_index_];
+      // a half pair enters when its marker arrives, and the marker itself
+      // may then wait for credits, so the pair is timed from here
+      if (beat.half_pair >= 0) taken_[beat.half_pair] = cycle_;
       if (beat.pix.sof) write_snap(beat.frame);
     }
   }
@@ -1036,6 +1207,7 @@ void Bench::drive() {
         Packed v(l.width());
         v.set(l, "gain", frames_[next].gain.gain);
         v.set(l, "init_line", frames_[next].gain.init_line);
+        v.set(l, "fresh_line", frames_[next].gain.fresh_line);
         write_port(d.trk_eng_gain, v);
       }
     }
@@ -1095,7 +1267,12 @@ void Bench::sample() {
         fail(text);
       }
     }
-    if (beat.cut) ++issued_cuts_;
+    if (beat.cut) {
+      ++issued_cuts_;
+      taken_[beat.pair] = cycle_;
+    } else if (beat.pix.x & 1) {
+      taken_[beat.pair] = cycle_;
+    }
     if (beat.cut || beat.pix.eof) last_final_issue_ = cycle_;
     ++issued_beats_;
     ++beat_index_;
@@ -1138,6 +1315,7 @@ void Bench::sample() {
     } else {
       const ExpWb exp = exp_wbs_.front();
       exp_wbs_.pop_front();
+      check_latency(exp.pair, 0, kRecords);
       ++checks_;
       if (!(seen == exp.wb)) {
         fail("writeback record mismatch");
@@ -1170,6 +1348,7 @@ void Bench::sample() {
     } else {
       const ExpResult exp = exp_results_.front();
       exp_results_.pop_front();
+      check_latency(exp.pair, exp.pixel, kResults);
       ++checks_;
       if (!(seen == exp.res)) {
         fail("result mismatch");
@@ -1192,6 +1371,7 @@ void Bench::sample() {
     } else {
       const ExpSample exp = exp_samples_.front();
       exp_samples_.pop_front();
+      check_latency(exp.pair, exp.pixel, kSamples);
       ++checks_;
       if (!(seen == exp.sample)) {
         fail("tracker sample mismatch");
@@ -1253,6 +1433,7 @@ int Bench::run() {
     Packed v(l.width());
     v.set(l, "gain", frames_[0].gain.gain);
     v.set(l, "init_line", frames_[0].gain.init_line);
+    v.set(l, "fresh_line", frames_[0].gain.fresh_line);
     write_port(d.trk_eng_gain, v);
   }
   for (int i = 0; i < 4; ++i) {
@@ -1346,6 +1527,7 @@ int Bench::run() {
     }
   }
   std::printf("\n");
+  report_latency();
   std::printf("issue: %" PRIu64 " beats in %" PRIu64 " cycles, %" PRIu64
               " cycles with a beat offered and refused, %" PRIu64
               " of them on a first pixel, %" PRIu64

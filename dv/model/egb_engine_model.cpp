@@ -433,7 +433,8 @@ PairOut process_pair(const Config& cfg, const PixelIn pix[2],
                      const Gain& gain) {
   PixelIn pair[2] = {pix[0], pix[1]};
   if (init_for_line(gain, pix[0].line)) pair[0].init = true;
-  return process_pair(cfg, pair, fetched, fetched_err, gain.gain);
+  return process_pair(cfg, pair, fetched, fetched_err,
+                      gain_for_line(gain, pix[0].line));
 }
 
 PairOut process_half_pair(const Config& cfg, const PixelIn& even,
@@ -441,7 +442,8 @@ PairOut process_half_pair(const Config& cfg, const PixelIn& even,
                           const Gain& gain) {
   PixelIn pixel = even;
   if (init_for_line(gain, even.line)) pixel.init = true;
-  return process_half_pair(cfg, pixel, fetched, fetched_err, gain.gain);
+  return process_half_pair(cfg, pixel, fetched, fetched_err,
+                           gain_for_line(gain, even.line));
 }
 
 Result cut_result(const Config& cfg, const PixelIn& marker) {

@@ -149,11 +149,16 @@ constexpr uint32_t kNoInitLine = 4095;
 struct Gain {
   uint32_t gain = kGainOne;
   uint32_t init_line = kNoInitLine;
+  uint32_t fresh_line = kNoInitLine;
 };
 bool operator==(const Gain& a, const Gain& b);
 
 // the next frame initializes every pair on this line or below it
 bool init_for_line(const Gain& gain, uint32_t line);
+
+// the gain that rescales a pair of the line; the lines from fresh_line up
+// to init_line were initialized by the previous frame and take GAIN_ONE
+uint32_t gain_for_line(const Gain& gain, uint32_t line);
 
 // egb_wb_rec_t
 struct WbRec {
@@ -188,7 +193,7 @@ PairOut process_half_pair(const Config& cfg, const PixelIn& even,
                           uint32_t gain);
 
 // the same with the tracker's gains of the frame, whose init_line also
-// initializes the pair
+// initializes the pair and whose fresh_line selects the gain
 PairOut process_pair(const Config& cfg, const PixelIn pix[2],
                      const Record& fetched, bool fetched_err,
                      const Gain& gain);
@@ -223,7 +228,7 @@ class TrackerModel {
   void begin_frame(const Config& cfg);
   // one sample; a sample with eof or cut ends the frame
   void feed(const TrackSample& sample);
-  // gain pair for the next frame, valid once the frame has ended
+  // gains for the next frame, valid once the frame has ended
   Gain gain() const;
   bool frame_open() const;
   // log of a value in 1..1022, in 1/1024 octave

@@ -138,11 +138,17 @@ bool operator==(const WbRec& a, const WbRec& b) {
 }
 
 bool operator==(const Gain& a, const Gain& b) {
-  return a.gain == b.gain && a.init_line == b.init_line;
+  return a.gain == b.gain && a.init_line == b.init_line &&
+         a.fresh_line == b.fresh_line;
 }
 
 bool init_for_line(const Gain& gain, uint32_t line) {
   return line >= gain.init_line;
+}
+
+uint32_t gain_for_line(const Gain& gain, uint32_t line) {
+  if (line >= gain.fresh_line && line < gain.init_line) return kGainOne;
+  return gain.gain;
 }
 
 }  // namespace egb

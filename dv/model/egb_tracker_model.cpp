@@ -129,6 +129,7 @@ void TrackerModel::feed(const TrackSample& sample) {
 
   Gain next;
   next.gain = s.frame_gain();
+  next.fresh_line = s.gain.init_line;
   if (sample.cut) {
     // the lines the cut frame left without its gain wait for initialization
     uint32_t cut_line = sample.line;

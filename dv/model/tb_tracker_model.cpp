@@ -146,6 +146,7 @@ int Bench::run() {
   int applied = 0;
   int init_lines = 0;
   int kept_lines = 0;
+  int fresh_lines = 0;
   for (int f = 0; f < frames_; ++f) {
     const bool parity = f & 1;
     egb::Config cfg = random_config();
@@ -244,9 +245,11 @@ int Bench::run() {
     egb::Gain seen;
     seen.gain = value.get(gain_layout, "gain");
     seen.init_line = value.get(gain_layout, "init_line");
+    seen.fresh_line = value.get(gain_layout, "fresh_line");
     const egb::Gain expected = model.gain();
     if (expected.gain != egb::kGainOne) ++applied;
     if (expected.init_line != egb::kNoInitLine) ++init_lines;
+    if (expected.fresh_line < expected.init_line) ++fresh_lines;
     // a cut under a gain of one that kept the line of an earlier cut
     if (cut && expected.init_line != egb::kNoInitLine &&
         expected.init_line != cut_line) {
@@ -259,12 +262,13 @@ int Bench::run() {
         std::printf(
             "FAIL seed %" PRIu64 " frame %d (%ux%u, %s after %u samples, "
             "ratio %.3f, %u%% follow, track_en %d dead %04x clamp %04x..%04x "
-            "majority %u): expected gain %04x init line %u, seen %04x init "
-            "line %u regs %04x\n",
+            "majority %u): expected gain %04x init line %u fresh line %u, "
+            "seen %04x init line %u fresh line %u regs %04x\n",
             seed_, f, width, height, cut ? "cut" : "complete", last + 1, ratio,
             follow, cfg.track_en, cfg.track_dead, cfg.track_clamp_lo,
             cfg.track_clamp_hi, cfg.track_majority, expected.gain,
-            expected.init_line, seen.gain, seen.init_line,
+            expected.init_line, expected.fresh_line, seen.gain,
+            seen.init_line, seen.fresh_line,
             static_cast<unsigned>(dut_->trk_regs_gain));
       }
     }
@@ -273,12 +277,14 @@ int Bench::run() {
   dut_->final();
   std::printf("tracker model seed %" PRIu64 ": %d frames, %" PRIu64
               " samples, %d gains other than one, %d init lines, %d kept from an"
-              " earlier cut, %" PRIu64 " checks, %d failures\n",
-              seed_, frames_, samples, applied, init_lines, kept_lines, checks_,
-              failures_);
-  if (applied == 0 || init_lines == 0 || kept_lines == 0) {
-    std::printf("FAIL: the stimulus reached no applied gain, no init line or no"
-                " init line kept from an earlier cut\n");
+              " earlier cut, %d fresh lines below the init line, %" PRIu64
+              " checks, %d failures\n",
+              seed_, frames_, samples, applied, init_lines, kept_lines,
+              fresh_lines, checks_, failures_);
+  if (applied == 0 || init_lines == 0 || kept_lines == 0 || fresh_lines == 0) {
+    std::printf("FAIL: the stimulus reached no applied gain, no init line, no"
+                " init line kept from an earlier cut or no fresh line below"
+                " the init line\n");
     return 1;
   }
   return failures_ == 0 ? 0 : 1;

@@ -21,6 +21,7 @@ module tb;
   int mismatches = 0;
   int gains_applied = 0;
   int init_lines = 0;
+  int fresh_lines = 0;
 
   always #1 clk = ~clk;
 
@@ -74,16 +75,19 @@ module tb;
     frames_checked++;
     if (trk_eng_gain.gain != GAIN_W'(fields[0]) ||
         trk_eng_gain.init_line != COORD_W'(fields[1]) ||
+        trk_eng_gain.fresh_line != COORD_W'(fields[2]) ||
         trk_regs_gain != GAIN_W'(fields[0])) begin
       mismatches++;
-      $error("frame %0d: gain %h init line %0d, expected %h %0d", frames_checked,
-             trk_eng_gain.gain, trk_eng_gain.init_line, fields[0], fields[1]);
+      $error("frame %0d: gain %h init line %0d fresh line %0d, expected %h %0d %0d",
+             frames_checked, trk_eng_gain.gain, trk_eng_gain.init_line,
+             trk_eng_gain.fresh_line, fields[0], fields[1], fields[2]);
     end
     if (trk_eng_gain.gain != GAIN_ONE) gains_applied++;
     if (trk_eng_gain.init_line != '1) init_lines++;
+    if (trk_eng_gain.fresh_line < trk_eng_gain.init_line) fresh_lines++;
     if (frames_checked <= 18) begin
-      $display("frame %0d: gain %h init_line %0d", frames_checked, trk_eng_gain.gain,
-               trk_eng_gain.init_line);
+      $display("frame %0d: gain %h init_line %0d fresh_line %0d", frames_checked,
+               trk_eng_gain.gain, trk_eng_gain.init_line, trk_eng_gain.fresh_line);
     end
   endtask
 
@@ -97,7 +101,8 @@ module tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    if (!trk_eng_ready || trk_eng_gain.gain != GAIN_ONE || trk_eng_gain.init_line != '1) begin
+    if (!trk_eng_ready || trk_eng_gain.gain != GAIN_ONE || trk_eng_gain.init_line != '1 ||
+        trk_eng_gain.fresh_line != '1) begin
       $error("reset state");
     end
 
@@ -141,7 +146,7 @@ module tb;
         ));
         send_sample();
       end else if (kind == 2) begin
-        void'($fscanf(stim_file, "%d %d", fields[0], fields[1]));
+        void'($fscanf(stim_file, "%d %d %d", fields[0], fields[1], fields[2]));
         check_gain();
       end else begin
         $error("unknown stimulus record %0d", kind);
@@ -149,9 +154,10 @@ module tb;
       end
     end
 
-    $display("tracker: %0d frames checked, %0d mismatches, %0d gains applied, %0d init lines",
-             frames_checked, mismatches, gains_applied, init_lines);
+    $display("tracker: %0d frames checked, %0d mismatches, %0d gains applied, %0d init lines, %0d fresh lines",
+             frames_checked, mismatches, gains_applied, init_lines, fresh_lines);
     if (frames_checked < 400) $error("too few frames checked");
+    if (fresh_lines == 0) $error("no frame left fresh lines below its init line");
     $finish;
   end
 

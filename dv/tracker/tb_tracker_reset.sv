@@ -51,10 +51,11 @@ module tb_tracker_reset;
   // case inequality throughout, so an unknown gain is a mismatch
   task automatic check_reset_state(string when);
     if (trk_eng_ready !== 1'b1 || trk_eng_gain.gain !== GAIN_ONE ||
-        trk_eng_gain.init_line !== '1 || trk_regs_gain !== GAIN_ONE) begin
+        trk_eng_gain.init_line !== '1 || trk_eng_gain.fresh_line !== '1 ||
+        trk_regs_gain !== GAIN_ONE) begin
       mismatches++;
-      $error("%s reset %0d: ready %b gain %h init line %0d", when, resets, trk_eng_ready,
-             trk_eng_gain.gain, trk_eng_gain.init_line);
+      $error("%s reset %0d: ready %b gain %h init line %0d fresh line %0d", when, resets,
+             trk_eng_ready, trk_eng_gain.gain, trk_eng_gain.init_line, trk_eng_gain.fresh_line);
     end
   endtask
 
@@ -96,11 +97,11 @@ module tb_tracker_reset;
     wait_ready();
     frames_checked++;
     if (trk_eng_gain.gain !== GAIN_W'(fields[0]) || trk_eng_gain.init_line !== COORD_W'(fields[1]) ||
-        trk_regs_gain !== GAIN_W'(fields[0])) begin
+        trk_eng_gain.fresh_line !== COORD_W'(fields[2]) || trk_regs_gain !== GAIN_W'(fields[0])) begin
       mismatches++;
-      $error("frame %0d after %0d resets: gain %h init line %0d, expected %h %0d",
-             frames_checked, resets, trk_eng_gain.gain, trk_eng_gain.init_line, fields[0],
-             fields[1]);
+      $error("frame %0d after %0d resets: gain %h init line %0d fresh line %0d, expected %h %0d %0d",
+             frames_checked, resets, trk_eng_gain.gain, trk_eng_gain.init_line,
+             trk_eng_gain.fresh_line, fields[0], fields[1], fields[2]);
     end
   endtask
 
@@ -165,7 +166,7 @@ module tb_tracker_reset;
         ));
         send_sample();
       end else if (kind == 2) begin
-        void'($fscanf(stim_file, "%d %d", fields[0], fields[1]));
+        void'($fscanf(stim_file, "%d %d %d", fields[0], fields[1], fields[2]));
         check_gain();
       end else if (kind == 4) begin
         resets++;

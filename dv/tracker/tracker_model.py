@@ -60,6 +60,6 @@ class Tracker:
         _lib.egb_trk_feed(self.handle, sof, eof, cut, stable, parity, line, luma, mean)
 
     def gains(self):
-        values = (ctypes.c_uint32 * 2)()
+        values = (ctypes.c_uint32 * 3)()
         _lib.egb_trk_gain(self.handle, values)
         return tuple(values)

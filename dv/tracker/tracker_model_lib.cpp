@@ -64,6 +64,7 @@ void egb_trk_gain(const void* model, uint32_t* gains) {
   egb::Gain gain = static_cast<const egb::TrackerModel*>(model)->gain();
   gains[0] = gain.gain;
   gains[1] = gain.init_line;
+  gains[2] = gain.fresh_line;
 }
 
 uint32_t egb_trk_log(uint32_t value) {

@@ -37,7 +37,7 @@ class Writer:
         if cut_line is not None:
             self.sample(0, 0, 1, 0, cut_line, 0, 0, 0)
         expected = self.tracker.gains()
-        self.file.write("2 {} {}\n".format(*expected))
+        self.file.write("2 {} {} {}\n".format(*expected))
         self.results.append((label, expected))
         return expected
 
@@ -55,7 +55,7 @@ def scene(writer, rng, name, light, walker=None, frames=None):
     """Emulate the engine's model of a textured floor under a lighting sequence."""
     floor = [[300 + 400 * ((x * 7 + y * 13) % 64) / 63 for x in range(WIDTH)] for y in range(HEIGHT)]
     model = [row[:] for row in floor]
-    gains = (GAIN_ONE, LINE_NONE)
+    gains = (GAIN_ONE, LINE_NONE, LINE_NONE)
     seen = []
     for frame_index, level in enumerate(light):
         writer.config(1, 128, 328, 0x2000, 0x7FFF)
@@ -87,51 +87,53 @@ def directed_frames(writer):
     # a cut under a gain other than one starts the init line at the cut
     writer.config(1, 0, 0, 0x4001, 0x4001)
     expected = writer.frame(uniform(200, 666, 512), label="gain 4001")
-    assert expected == (0x4001, LINE_NONE), expected
+    assert expected == (0x4001, LINE_NONE, LINE_NONE), expected
     writer.config(1, 0, 0, 0x0001, 0x6000)
     expected = writer.frame(uniform(200, 760, 500, line=60), cut_line=50, label="cut under 4001")
-    assert expected == (0x6000, 50), expected
+    assert expected == (0x6000, 50, LINE_NONE), expected
     writer.config(0, 0, 0, *wide)
     expected = writer.frame(uniform(150, 520, 400, line=10), cut_line=70, label="cut below, tracking off")
-    assert expected == (GAIN_ONE, 70), expected
+    assert expected == (GAIN_ONE, 70, 50), expected
 
-    # cuts under a gain of one keep the lower of the two lines
+    # cuts under a gain of one keep the lower of the two lines, and the fresh
+    # line follows the init line the frame used
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(150, 500, 500, line=10), cut_line=30, label="cut above, gain one")
-    assert expected == (GAIN_ONE, 70), expected
+    assert expected == (GAIN_ONE, 70, 70), expected
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(150, 500, 500, line=80), cut_line=95, label="cut below, gain one")
-    assert expected == (GAIN_ONE, 95), expected
+    assert expected == (GAIN_ONE, 95, 70), expected
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(150, 500, 500, line=80), cut_line=95, label="cut at the line, gain one")
-    assert expected == (GAIN_ONE, 95), expected
+    assert expected == (GAIN_ONE, 95, 95), expected
 
     # a gain measured in a cut frame, then a cut above the init line under that gain
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(150, 700, 500, line=3), cut_line=5, label="gain from a cut frame")
-    assert expected[0] != GAIN_ONE and expected[1] == 95, expected
+    assert expected[0] != GAIN_ONE and expected[1:] == (95, 95), expected
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(100, 700, 500, line=1), cut_line=2, label="cut above, under a gain")
-    assert expected[0] != GAIN_ONE and expected[1] == 2, expected
+    assert expected[0] != GAIN_ONE and expected[1:] == (2, 95), expected
     writer.config(1, 0, 0, *wide)
     expected = writer.frame([], cut_line=0, label="cut before the first pixel")
-    assert expected == (GAIN_ONE, 0), expected
+    assert expected == (GAIN_ONE, 0, 2), expected
 
     # a complete frame clears the line, after which a cut under a gain of one sets none
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(100, 500, 500), label="complete")
-    assert expected == (GAIN_ONE, LINE_NONE), expected
+    assert expected == (GAIN_ONE, LINE_NONE, 0), expected
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(100, 500, 500, line=10), cut_line=10, label="cut, nothing missed")
-    assert expected == (GAIN_ONE, LINE_NONE), expected
+    assert expected == (GAIN_ONE, LINE_NONE, LINE_NONE), expected
     writer.config(1, 0, 0, 0xFFFF, 0xFFFF)
     expected = writer.frame(uniform(100, 700, 500, line=3), cut_line=4095, label="cut at the last line")
-    assert expected == (0xFFFF, LINE_NONE), expected
+    assert expected == (0xFFFF, LINE_NONE, LINE_NONE), expected
     writer.config(1, 0, 0, *wide)
     expected = writer.frame(uniform(100, 500, 500), cut_line=4094, label="cut under the format limit")
-    assert expected == (GAIN_ONE, 4094), expected
+    assert expected == (GAIN_ONE, 4094, LINE_NONE), expected
     writer.config(1, 0, 0, *wide)
-    writer.frame(uniform(100, 500, 500), label="back to one")
+    expected = writer.frame(uniform(100, 500, 500), label="back to one")
+    assert expected == (GAIN_ONE, LINE_NONE, 4094), expected
 
     # quotient 21299.5 exactly, rounded to even
     tie = uniform(39, 666, 512) + uniform(25, 665, 512)

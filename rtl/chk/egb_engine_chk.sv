@@ -38,10 +38,12 @@ module egb_engine_chk
     input logic                                               const_pending_q,
     input logic                                               const_parity_q,
     input logic                                               valid_s0,
-    // only the parity of the stage 0 beat is checked
+    // only the parity, cut flag and line of the stage 0 beat are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input egb_engine_beat_t                                   beat_s0
+    input egb_engine_beat_t                                   beat_s0,
     /* verilator lint_on UNUSEDSIGNAL */
+    input egb_gain_t                                          gain_q,
+    input logic              [      GAIN_W-1:0]               gain_s0
 );
 
   localparam int unsigned KEY_W = 2 * WEIGHT_W + VAR12_W;
@@ -212,6 +214,16 @@ module egb_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       const_pending_q |-> !(valid_s0 && (beat_s0.pix.parity == const_parity_q)))
   else $error("beat reached stage 0 before the constants of its frame");
+
+  // gain of each pixel, one on the lines that the previous frame initialized
+  logic [GAIN_W-1:0] gain_expected;
+
+  assign gain_expected = ((beat_s0.pix.line >= gain_q.fresh_line)
+      && (beat_s0.pix.line < gain_q.init_line)) ? GAIN_ONE : gain_q.gain;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s0 && !beat_s0.pix.cut |-> gain_s0 == gain_expected)
+  else $error("pixel rescaled by a gain other than its line's");
 
   // the frame controller delivers pixels in pairs
   assert property (@(posedge clk) disable iff (!rst_n)

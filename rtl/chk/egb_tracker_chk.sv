@@ -29,6 +29,7 @@ module egb_tracker_chk
 );
 
   localparam int unsigned READY_BOUND = 100;
+  localparam logic [TRK_BIN_W-1:0] BIN_LAST = TRK_BIN_W'(TRK_BINS - 1);
 
   logic gain_in_clamps;
 
@@ -82,6 +83,14 @@ module egb_tracker_chk
       trk_eng_ready
   ) && frame_cut_q |-> trk_eng_gain.init_line >= cut_line_q);
 
+  // fresh line, the init line that the ended frame used
+  a_fresh_from_init :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      trk_eng_ready
+  ) |-> trk_eng_gain.fresh_line == $past(
+      trk_eng_gain.init_line
+  ));
+
   // histogram
   a_one_bin_per_sample :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bin_hit_s5));
@@ -96,7 +105,7 @@ module egb_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) add_s5 |-> state_q == TRK_COLLECT);
 
   a_fullest_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fullest_q <= TRK_BIN_LAST);
+  assert property (@(posedge clk) disable iff (!rst_n) fullest_q <= BIN_LAST);
 
   a_fullest_count :
   assert property (@(posedge clk) disable iff (!rst_n) bin_q[fullest_q].count == max_count_q);
@@ -128,6 +137,11 @@ module egb_tracker_chk
   cover property (@(posedge clk) disable iff (!rst_n) $rose(
       trk_eng_ready
   ) && frame_cut_q && trk_eng_gain.init_line == cut_line_q);
+
+  c_fresh_below_init :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      trk_eng_ready
+  ) && trk_eng_gain.fresh_line < trk_eng_gain.init_line);
 
   c_init_kept_below_cut :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(
