@@ -4,8 +4,10 @@ module egb_fetch
     parameter int unsigned FETCH_OUTSTANDING = 8,
     // the integration name of the parameter matches the package constant it defaults to
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH
+    parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH,
     /* verilator lint_on VARHIDDEN */
+    // a burst may run into the next line only, so a frame is at least one burst of pairs wide
+    parameter int unsigned BURST_BEATS = BURST_MAX_BEATS
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,15 +48,23 @@ module egb_fetch
   localparam int unsigned PTR_W = $clog2(BUF_WORDS);
   localparam int unsigned USED_W = PTR_W + 1;
   localparam int unsigned OUT_W = $clog2(FETCH_OUTSTANDING + 1);
-  localparam int unsigned BURST_RECS = BURST_MAX_BEATS * RECS_PER_BEAT;
+  // two more for bursts whose last beat waits in the slice, and a power of two keeps the
+  // fifo's pointers inside its array
+  localparam int unsigned TRACK_DEPTH = 2 ** $clog2(FETCH_OUTSTANDING + 2);
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned BURST_RECS = BURST_BEATS * RECS_PER_BEAT;
   localparam int unsigned PAGE_RECS = BOUNDARY_BYTES / REC_BYTES;
   localparam int unsigned NREC_W = $clog2(BURST_RECS + 1);
   localparam int unsigned PAGE_W = $clog2(PAGE_RECS + 1);
-  localparam int unsigned BEAT_W = $clog2(BURST_MAX_BEATS + 1);
+  localparam int unsigned BEAT_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned HOLD_DEPTH = 4;
   localparam int unsigned HOLD_PTR_W = $clog2(HOLD_DEPTH);
   localparam int unsigned HOLD_CNT_W = $clog2(HOLD_DEPTH + 1);
   localparam int unsigned SIDE_W = 2;
+
+  if ((BURST_BEATS == 0) || (BURST_BEATS > BURST_MAX_BEATS) || (BURST_BEATS > BUF_WORDS)) begin : g_burst_bad
+    $error("BURST_BEATS must lie between 1 and both BURST_MAX_BEATS and the buffer words");
+  end
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -65,6 +75,13 @@ module egb_fetch
     SEQ_GATE,
     SEQ_ISSUE
   } seq_state_e;
+
+  // one R beat as the slice holds it
+  typedef struct packed {
+    logic                    last;
+    logic                    err;
+    logic [MODEL_DATA_W-1:0] data;
+  } r_beat_t;
 
   // held start
   logic                               start_held_q;
@@ -121,11 +138,18 @@ module egb_fetch
   logic           [              7:0] page_low_sum;
 
   // read channel
+  r_beat_t                            r_port_beat;
+  logic                               r_slice_push_ready;
+  logic                               r_slice_valid;
+  r_beat_t                            r_slice_beat;
+  logic           [              1:0] r_slice_count;
   logic                               r_fire;
   logic                               r_last_fire;
   logic                               r_dropping;
   logic                               r_keep;
   logic           [        OUT_W-1:0] outstanding;
+  logic                               r_port_last_fire;
+  logic           [      TRACK_W-1:0] track_count;
   logic           [          OUT_W:0] outstanding_next;
   logic           [          OUT_W:0] drop_bursts_q;
   logic                               track_single;
@@ -153,7 +177,7 @@ module egb_fetch
   logic                               ram_read_q;
 
   // delivery registers
-  egb_fetch_rec_t                     hold_q            [HOLD_DEPTH];
+  egb_fetch_rec_t                     hold_q             [HOLD_DEPTH];
   logic           [   HOLD_PTR_W-1:0] hold_wr_q;
   logic           [   HOLD_PTR_W-1:0] hold_rd_q;
   logic           [   HOLD_CNT_W-1:0] hold_count_q;
@@ -192,9 +216,11 @@ module egb_fetch
       end else if (start_take) begin
         start_held_q <= 1'b0;
       end
+      // a cut belongs to the frame read when it arrives, so every start forgets it, also one
+      // after a bypass frame that does not wait for a cut
       if (eng_fetch_cut) begin
         cut_seen_q <= 1'b1;
-      end else if (start_take && start_prev_cut_q) begin
+      end else if (start_take) begin
         cut_seen_q <= 1'b0;
       end
     end
@@ -286,10 +312,8 @@ module egb_fetch
       fence_ok_q  <= 1'b0;
     end else begin
       seq_state_q <= seq_state_d;
-      if (ar_go) begin
-        ar_valid_q <= 1'b1;
-      end else if (ar_fire) begin
-        ar_valid_q <= 1'b0;
+      if (ar_go || ar_fire) begin
+        ar_valid_q <= ar_go;
       end
       fence_ok_q <= (seq_state_q == SEQ_GATE) && fence_ok;
     end
@@ -370,16 +394,27 @@ module egb_fetch
       ((fence_ahead == '0) && wb_fetch_fence.closed) ||
       ((fence_ahead == '0) && !wait_closed_q && (wb_fetch_fence.lines_done > burst_last_line_q))));
 
-  assign space_ok = (used_q <= USED_W'(BUF_WORDS - BURST_MAX_BEATS));
+  assign space_ok = (used_q <= USED_W'(BUF_WORDS - BURST_BEATS));
   assign slot_ok = (outstanding < OUT_W'(FETCH_OUTSTANDING));
   assign ar_go = (seq_state_q == SEQ_GATE) && reading_q && !eng_fetch_cut && !ar_valid_q &&
       fence_ok_q && space_ok && slot_ok;
   assign ar_fire = ar_valid_q && m_axi_model_arready;
 
-  // bursts in flight
+  // bursts in flight on the port, counted down as their last beat enters the slice
+  assign r_port_last_fire = m_axi_model_rvalid && m_axi_model_rready && m_axi_model_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (ar_fire != r_port_last_fire) begin
+      outstanding <= ar_fire ? outstanding + 1'b1 : outstanding - 1'b1;
+    end
+  end
+
+  // bursts not yet out of the slice, so the slice adds two entries
   egb_fifo #(
       .WIDTH(1),
-      .DEPTH(FETCH_OUTSTANDING)
+      .DEPTH(TRACK_DEPTH)
   ) u_track (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -389,7 +424,7 @@ module egb_fetch
       .pop_valid (track_pop_valid),
       .pop_ready (r_last_fire),
       .pop_data  (track_single),
-      .count     (outstanding)
+      .count     (track_count)
   );
 
   // read data, refused while in reset
@@ -401,13 +436,35 @@ module egb_fetch
     end
   end
 
+  // R is registered at the port and the rest of the unit reads the slice. Two entries keep the
+  // port at one beat per clock while rready comes from flops alone.
+  assign r_port_beat.last = m_axi_model_rlast;
+  assign r_port_beat.err  = m_axi_model_rresp[1];
+  assign r_port_beat.data = m_axi_model_rdata;
+
+  egb_fifo #(
+      .WIDTH($bits(r_beat_t)),
+      .DEPTH(2)
+  ) u_r_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(m_axi_model_rvalid && r_open_q),
+      .push_ready(r_slice_push_ready),
+      .push_data (r_port_beat),
+      .pop_valid (r_slice_valid),
+      .pop_ready (!ram_read),
+      .pop_data  (r_slice_beat),
+      .count     (r_slice_count)
+  );
+
+  assign m_axi_model_rready = r_open_q && r_slice_push_ready;
+
   assign ram_read = (stored_q != '0) && (hold_committed <= (HOLD_CNT_W + 1)'(HOLD_DEPTH - 2));
-  assign m_axi_model_rready = r_open_q && !ram_read;
-  assign r_fire = m_axi_model_rvalid && m_axi_model_rready;
-  assign r_last_fire = r_fire && m_axi_model_rlast;
+  assign r_fire = r_slice_valid && !ram_read;
+  assign r_last_fire = r_fire && r_slice_beat.last;
   assign r_dropping = (drop_bursts_q != '0);
   assign r_keep = r_fire && !r_dropping;
-  assign outstanding_next = (OUT_W + 1)'(outstanding) + (OUT_W + 1)'(ar_fire) -
+  assign outstanding_next = (OUT_W + 1)'(track_count) + (OUT_W + 1)'(ar_fire) -
       (OUT_W + 1)'(r_last_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,7 +510,7 @@ module egb_fetch
   assign ram_write  = r_keep;
   assign ram_req    = r_keep || ram_read;
   assign ram_addr   = r_keep ? wr_ptr_q : rd_ptr_q;
-  assign side_wdata = {m_axi_model_rlast && track_single, m_axi_model_rresp[1]};
+  assign side_wdata = {r_slice_beat.last && track_single, r_slice_beat.err};
 
   egb_ram_1p #(
       .WIDTH(MODEL_DATA_W),
@@ -463,7 +520,7 @@ module egb_fetch
       .req  (ram_req),
       .write(ram_write),
       .addr (ram_addr),
-      .wdata(m_axi_model_rdata),
+      .wdata(r_slice_beat.data),
       .rdata(ram_rdata)
   );
 
@@ -527,11 +584,11 @@ module egb_fetch
   assign fetch_eng_rec = hold_q[hold_rd_q];
 
   assign fetch_fc_idle = !start_held_q && !reading_q && (seq_state_q == SEQ_IDLE) &&
-      (outstanding == '0) && (used_q == '0) && !ram_read_q && (hold_count_q == '0);
+      (track_count == '0) && (used_q == '0) && !ram_read_q && (hold_count_q == '0);
 
   // unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{m_axi_model_rid, m_axi_model_rresp[0], track_push_ready,
+  assign unused_inputs = ^{m_axi_model_rid, m_axi_model_rresp[0], track_push_ready, r_slice_count,
                            track_pop_valid, wb_fetch_fence.open, fc_fetch_snap.invalidate, fc_fetch_snap.cfg};
 
 endmodule

@@ -1165,6 +1165,20 @@ std::vector<CaseSpec> function_cases() {
   c.cycle_limit = 100000;
   v.push_back(c);
 
+  // A cut model frame, a bypass frame and a model frame that is cut after all its reads were
+  // issued. The start of the frame after it arrives before that cut, and must wait for it rather
+  // than take the cut of the frame before the bypass frame.
+  c = CaseSpec();
+  c.name = "rule12_stale_cut";
+  c.frames = repeat(1, 64, 8, BASE_A);
+  c.frames.push_back(FrameSpec{64, 8, BASE_A, 100});
+  c.frames.push_back(FrameSpec{64, 8, BASE_B, 250, 1});
+  append(c.frames, repeat(2, 64, 8, BASE_B));
+  c.mem = memory(36, 10, 40, 10, 40, 0.0);
+  c.cut_lag = 40;
+  c.cycle_limit = 100000;
+  v.push_back(c);
+
   c = CaseSpec();
   c.name = "fence_line_release";
   c.frames = repeat(3, 64, 8, BASE_A);

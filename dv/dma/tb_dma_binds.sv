@@ -1,1 +1,4 @@
-bind tb_dma_top egb_model_dma_chk u_model_dma_chk (.*);
+bind tb_dma_top egb_model_dma_chk u_model_dma_chk (
+    .fetch_eng_ready(eng_fetch_ready),
+    .*
+);

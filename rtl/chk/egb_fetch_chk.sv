@@ -6,7 +6,8 @@ module egb_fetch_chk
     parameter int unsigned FETCH_OUTSTANDING = 8,
     parameter int unsigned BUF_WORDS = 1024,
     parameter int unsigned USED_W = 11,
-    parameter int unsigned OUT_W = 4
+    parameter int unsigned OUT_W = 4,
+    parameter int unsigned TRACK_W = 4
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -16,6 +17,7 @@ module egb_fetch_chk
     input logic                              fetch_fc_idle,
     input logic                              start_held_q,
     input logic                              start_take,
+    input logic                              start_prev_cut_q,
     input logic                              start_follows,
     input logic           [MODEL_ADDR_W-1:0] start_base_q,
     input logic           [      PAIR_W-1:0] start_pairs_q,
@@ -47,7 +49,16 @@ module egb_fetch_chk
     input logic           [             3:0] m_axi_model_arqos,
     input logic                              m_axi_model_rvalid,
     input logic                              m_axi_model_rready,
-    input logic                              m_axi_model_rlast
+    input logic                              m_axi_model_rlast,
+    input logic                              r_open_q,
+    input logic                              r_slice_valid,
+    input logic           [             1:0] r_slice_count,
+    // only the last and error bits of a held beat are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           [MODEL_DATA_W+1:0] r_slice_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                              ram_read,
+    input logic           [     TRACK_W-1:0] track_count
 );
 
   logic [MODEL_ADDR_W-1:0] frame_base_q;
@@ -343,9 +354,61 @@ module egb_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n) used_q <= USED_W'(BUF_WORDS))
   else $error("fetch buffer overfilled");
 
+  // R slice at the port
+  int unsigned slice_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_beats_q <= 0;
+    end else begin
+      slice_beats_q <= slice_beats_q + int'(m_axi_model_rvalid && m_axi_model_rready) - int'(r_fire);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slice_beats_q == int'(r_slice_count)) && (slice_beats_q <= 2))
+  else $error("R beats lost or repeated in the slice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !r_open_q |-> !m_axi_model_rready)
+  else $error("R taken while the fetch leaves reset");
+
+  // the port stays at one beat per clock unless the buffer ram was read
+  assert property (@(posedge clk) disable iff (!rst_n) r_open_q && !m_axi_model_rready |-> $past(
+      ram_read
+  ))
+  else $error("R refused with the buffer ram free");
+
+  assert property (@(posedge clk) disable iff (!rst_n) r_slice_valid |-> track_count != '0)
+  else $error("R beat held with no read outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(track_count) <= int'(outstanding) + int'(r_slice_count))
+  else $error("more bursts tracked than on the port and in the slice");
+
+  assert property (@(posedge clk) disable iff (!rst_n) r_slice_valid |-> !$isunknown(
+      r_slice_beat[MODEL_DATA_W+1-:2]
+  ))
+  else $error("unknown last or error bit in the R slice");
+
   // starts and delivery
   assert property (@(posedge clk) disable iff (!rst_n) fc_fetch_start |-> !start_held_q)
   else $error("second start while one is held");
+
+  // a start after a cut frame waits for the cut of the frame read since the last start
+  logic cut_since_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_since_take_q <= 1'b0;
+    end else if (eng_fetch_cut) begin
+      cut_since_take_q <= 1'b1;
+    end else if (start_take) begin
+      cut_since_take_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) start_take && start_prev_cut_q |-> cut_since_take_q)
+  else $error("start after a cut frame taken before that frame's cut");
 
   // a frame after a bypass run reads unfenced, so every earlier write must have landed
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -370,5 +433,6 @@ bind egb_fetch egb_fetch_chk #(
     .FETCH_OUTSTANDING(FETCH_OUTSTANDING),
     .BUF_WORDS(BUF_WORDS),
     .USED_W(USED_W),
-    .OUT_W(OUT_W)
+    .OUT_W(OUT_W),
+    .TRACK_W(TRACK_W)
 ) u_fetch_chk (.*);
