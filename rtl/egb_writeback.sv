@@ -1,7 +1,10 @@
 module egb_writeback
   import egb_pkg::*;
 #(
-    parameter int unsigned WB_CREDITS = 64
+    parameter int unsigned WB_CREDITS = 64,
+    parameter int unsigned BUF_WORDS  = 64,
+    parameter int unsigned WRITES_MAX = 16,
+    parameter int unsigned AWQ_DEPTH  = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,16 +44,25 @@ module egb_writeback
     input  logic [           1:0] m_axi_model_bresp
 );
 
-  localparam int unsigned BUF_WORDS = 64;
   localparam int unsigned PTR_W = $clog2(BUF_WORDS);
-  localparam int unsigned WRITES_MAX = 16;
   localparam int unsigned WRITES_W = $clog2(WRITES_MAX + 1);
-  localparam int unsigned AWQ_DEPTH = 64;
   localparam int unsigned BQ_DEPTH = WRITES_MAX + 4;
   localparam int unsigned WOUT_DEPTH = 3;
   localparam int unsigned LEN_W = $clog2(BURST_MAX_BEATS);
   localparam int unsigned CREDIT_W = $clog2(WB_CREDITS + 1);
   localparam int unsigned HALF_BYTES = MODEL_BEAT_BYTES / 2;
+
+  // Every credit reserves a buffer word and a burst queue entry from reset on, and the
+  // buffer pointers wrap, so the depths are checked here rather than left to overflow.
+  if ((WB_CREDITS == 0) || (WB_CREDITS > BUF_WORDS) || (WB_CREDITS > AWQ_DEPTH)) begin : g_credits_bad
+    $error("WB_CREDITS must lie between 1 and both BUF_WORDS and AWQ_DEPTH");
+  end
+  if ((BUF_WORDS < 2) || (BUF_WORDS != 2 ** PTR_W)) begin : g_buffer_bad
+    $error("BUF_WORDS must be a power of two of at least 2");
+  end
+  if (WRITES_MAX == 0) begin : g_writes_bad
+    $error("WRITES_MAX must be at least 1");
+  end
 
   // burst descriptor, a marker carries no beats and only closes its frame
   typedef struct packed {
@@ -196,6 +208,8 @@ module egb_writeback
   logic                                   close_pending_q;
   logic                                   walker_idle;
   logic                                   walker_step;
+  logic                                   resp_lines_more;
+  logic                                   walker_close;
 
   // fixed attributes
   assign m_axi_model_awid = MODEL_AWID;
@@ -226,17 +240,11 @@ module egb_writeback
         frame_tag_q <= !frame_tag_q;
         frame_seq_q <= eng_snap[eng_wb_rec.parity].seq;
       end
-      if (in_rec && eng_wb_rec.eof) begin
-        frame_open_q <= 1'b0;
-      end else if (in_rec && eng_wb_rec.sof) begin
-        frame_open_q <= 1'b1;
-      end else if (in_cut) begin
-        frame_open_q <= 1'b0;
+      if (eng_wb_valid && (eng_wb_rec.cut || eng_wb_rec.sof || eng_wb_rec.eof)) begin
+        frame_open_q <= in_rec && eng_wb_rec.sof && !eng_wb_rec.eof;
       end
-      if (in_rec) begin
-        half_valid_q <= !rec_odd && !eng_wb_rec.eof;
-      end else if (in_cut) begin
-        half_valid_q <= 1'b0;
+      if (eng_wb_valid) begin
+        half_valid_q <= in_rec && !rec_odd && !eng_wb_rec.eof;
       end
     end
   end
@@ -513,7 +521,9 @@ module egb_writeback
   assign resp_new_frame = !fence_valid_q || (bq_head.tag != fence_tag_q);
   assign resp_target = resp_new_frame ? '0 : target_q;
   assign resp_pending_err = !resp_new_frame && pending_err_q;
+  assign resp_lines_more = !bq_head.marker && (bq_head.lines > resp_target);
   assign walker_step = (reported_q != target_q);
+  assign walker_close = close_pending_q && !walker_step && !resp_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,35 +542,36 @@ module egb_writeback
     end else begin
       if (resp_take) begin
         if (resp_new_frame) begin
-          fence_valid_q  <= 1'b1;
-          fence_tag_q    <= bq_head.tag;
-          fence_seq_q    <= bq_head.seq;
-          fence_closed_q <= 1'b0;
-          fence_open_q   <= 1'b1;
-          reported_q     <= '0;
-          target_q       <= '0;
+          fence_valid_q <= 1'b1;
+          fence_tag_q   <= bq_head.tag;
+          fence_seq_q   <= bq_head.seq;
+          target_q      <= '0;
         end
-        if (!bq_head.marker && (bq_head.lines > resp_target)) begin
+        if (resp_lines_more) begin
           target_q      <= bq_head.lines;
           err_first_q   <= resp_pending_err || b_error;
           err_rest_q    <= b_error;
-          first_line_q  <= 1'b1;
           pending_err_q <= bq_head.tail && b_error;
         end else if (!bq_head.marker) begin
           pending_err_q <= resp_pending_err || b_error;
         end else if (resp_new_frame) begin
           pending_err_q <= 1'b0;
         end
-        if (bq_head.frame_end) begin
-          close_pending_q <= 1'b1;
-        end
-      end else if (walker_step) begin
-        reported_q   <= reported_q + 1'b1;
-        first_line_q <= 1'b0;
-      end else if (close_pending_q) begin
-        close_pending_q <= 1'b0;
-        fence_closed_q  <= 1'b1;
-        fence_open_q    <= 1'b0;
+      end
+
+      // a response is taken only while the walker is idle
+      if ((resp_take && bq_head.frame_end) || walker_close) begin
+        close_pending_q <= resp_take;
+      end
+      if ((resp_take && resp_new_frame) || walker_close) begin
+        fence_closed_q <= !resp_take;
+        fence_open_q   <= resp_take;
+      end
+      if ((resp_take && resp_new_frame) || walker_step) begin
+        reported_q <= resp_take ? '0 : reported_q + 1'b1;
+      end
+      if ((resp_take && resp_lines_more) || walker_step) begin
+        first_line_q <= resp_take;
       end
     end
   end
@@ -569,7 +580,7 @@ module egb_writeback
   assign wb_fc_line.seq            = fence_seq_q;
   assign wb_fc_line.line           = reported_q;
   assign wb_fc_line.error          = first_line_q ? err_first_q : err_rest_q;
-  assign wb_fc_closed              = close_pending_q && !walker_step && !resp_take;
+  assign wb_fc_closed              = walker_close;
   assign wb_regs_write_error       = b_error;
 
   assign wb_fetch_fence.seq        = fence_seq_q;

@@ -23,6 +23,7 @@ module egb_frame_ctrl_chk
     input logic                          fc_eng_valid,
     input logic                          fc_eng_ready,
     input egb_pix_t                      fc_eng_pix,
+    input logic                          fc_fetch_start,
     input logic                          fc_out_valid,
     input logic                          fc_out_ready,
     input egb_pix_t                      fc_out_pix,
@@ -39,6 +40,9 @@ module egb_frame_ctrl_chk
 
   localparam int unsigned FIFO_DEPTH = 4096;
   localparam int unsigned FRAMES = 4;
+  // the specification's limit of frames waiting for FRAME_DONE, which the joint
+  // proof of the fetch and writeback assumes for model frames open at the writeback
+  localparam int unsigned MODEL_FRAMES_OPEN = 4;
 
   logic commit_open_q;
   logic sof_emit;
@@ -47,6 +51,7 @@ module egb_frame_ctrl_chk
   /* verilator lint_on UNUSEDSIGNAL */
   egb_pix_t eng_pix_stable;
   logic [2:0] frames_queued_q;
+  logic [3:0] model_open_q;
 
   // the line map is read as the beat leaves, so init alone may change while
   // a beat waits for the engine
@@ -145,6 +150,23 @@ module egb_frame_ctrl_chk
       (wb_fc_closed && !(frame_done && !frames_head_bypass)) |=>
       (wb_closed_count_q == wb_closed_count_prev_q + 3'd1))
   else $error("writeback close lost");
+
+  // model frames open at the writeback, from the start at the fetch to the close
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_open_q <= '0;
+    end else if (fc_fetch_start != wb_fc_closed) begin
+      model_open_q <= fc_fetch_start ? model_open_q + 1'b1 : model_open_q - 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_fetch_start |-> model_open_q < 4'(MODEL_FRAMES_OPEN))
+  else $error("model frame started with four model frames open at the writeback");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fc_closed |-> model_open_q != '0)
+  else $error("writeback close without an open model frame");
 
   // pipeline and handshakes
   assert property (@(posedge clk) disable iff (!rst_n) stage_c_valid_q |-> out_push_ready)

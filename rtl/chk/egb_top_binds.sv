@@ -8,6 +8,7 @@ bind egb_input_fifo egb_input_fifo_chk #(
 bind egb_line_map egb_line_map_chk u_line_map_chk (.*);
 bind egb_out egb_out_chk u_out_chk (.*);
 bind egb_top egb_model_dma_chk u_model_dma_chk (
-    .rst_n(rst_sync_n),
+    .rst_n       (rst_sync_n),
+    .wb_fc_closed(wb_stats_closed),
     .*
 );
