@@ -7,8 +7,8 @@ PNR_STREAMS ?= 2
 PNR_CORES ?= 2
 
 # parameters that the top level gives its units
-PNR_PARAMS_egb_engine := WB_CREDITS=124
-PNR_PARAMS_egb_writeback := WB_CREDITS=124
+PNR_PARAMS_egb_engine := WB_CREDITS=64
+PNR_PARAMS_egb_writeback := WB_CREDITS=64
 
 PNR_UNIT_BUILD = $(PNR_BUILD)/$(PNR_UNIT)
 PNR_FLOW_HOME = $(PNR_UNIT_BUILD)/flow
