@@ -41,12 +41,18 @@ gatesyn ref --top "$top" $libs $params -D EGB_RAM_MACROS --findings "$workdir/in
   tail -20 "$workdir/ref.log"
   exit 1
 }
-# an x of the reference may take any value where it reads one, as gatesyn help ref advises
-golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$workdir/in/ref.findings"; then
-  golden_x=dont_care
-  echo "$top: the reference holds x, so golden_x is dont_care:"
-  grep -E '^(x|undriven|full_case|parallel_case) ' "$workdir/in/ref.findings"
+# An x of the reference would be proved only under golden_x dont_care, which lets any value pass
+# there, so such a finding ends the check unproved.
+test -f "$workdir/in/ref.findings" || {
+  echo "$top: the reference run wrote no findings"
+  exit 6
+}
+x_findings=$(grep -E '^(x|z|undriven|full_case|parallel_case) ' "$workdir/in/ref.findings" || true)
+if [ -n "$x_findings" ]; then
+  echo "$top: the reference holds x:"
+  echo "$x_findings"
+  echo "$top: equivalence not checked, the reference holds x"
+  exit 6
 fi
 cp "$netlist" "$workdir/in/net.v"
 cp -r "$stages" "$workdir/in/st"
@@ -59,7 +65,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
@@ -68,9 +74,9 @@ budget_wall_s: $EQUIV_WALL_S
 report_json: 'report.json'
 JOB
 
-# only exit 0 is a proof; 1 is a difference, 2 no answer, 3 to 5 a refusal
+# only exit 0 is a proof; 1 is a difference, 2 no answer, 3 to 5 a refusal, 6 an x in the reference
 status=0
 (cd "$workdir" && eqcheck --config job.yaml >eqcheck.log 2>&1) || status=$?
 tail -5 "$workdir/eqcheck.log"
-echo "$top: equivalence exit $status, golden_x $golden_x"
+echo "$top: equivalence exit $status, golden_x free"
 exit $status
