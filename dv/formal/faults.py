@@ -12,7 +12,8 @@ def read_faults(path):
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         if not line.strip() or line.startswith("#"):
             continue
-        fields = [field.strip() for field in line.split(" @@ ")]
+        # a fault that spans lines writes its line breaks as \n
+        fields = [field.strip().replace("\\n", "\n") for field in line.split(" @@ ")]
         if len(fields) != 6:
             sys.exit(f"{path}:{number}: expected 6 fields, found {len(fields)}")
         faults.append(dict(zip(("name", "sby", "task", "rtl", "old", "new"), fields)))
@@ -74,7 +75,8 @@ def main():
         failed = [line for line in run.stdout.splitlines() if "failed assertion" in line]
         # sby returns 2 for a failed property, anything else is an error or a pass
         if run.returncode == 2 and failed:
-            print(f"{fault['name']}: caught, {failed[0].split('summary:')[-1].strip()}")
+            caught = "; ".join(line.split("summary:")[-1].strip() for line in failed)
+            print(f"{fault['name']}: caught, {caught}")
         else:
             print(f"{fault['name']}: NOT caught (sby exit {run.returncode})")
             missed.append(fault["name"])

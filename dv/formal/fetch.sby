@@ -8,7 +8,7 @@ progress
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 44
 progress: mode bmc
 progress: depth 60
 short: mode bmc

@@ -2,11 +2,16 @@ module model_dma_fv
   import egb_pkg::*;
 #(
     parameter int unsigned FETCH_OUTSTANDING = 2,
+    parameter int unsigned FETCH_BURST_BEATS = BURST_MAX_BEATS,
     parameter int unsigned MAX_WIDTH = 66,
+    parameter int unsigned FRAME_MIN_WIDTH = MIN_WIDTH,
     parameter int unsigned FRAME_MAX_WIDTH = MAX_WIDTH,
     parameter int unsigned MAX_LINES = 2,
     parameter int unsigned BASE_W = 13,
-    parameter int unsigned WB_CREDITS = 64
+    parameter int unsigned WB_CREDITS = 64,
+    parameter int unsigned WB_BUF_WORDS = 64,
+    parameter int unsigned WB_WRITES_MAX = 16,
+    parameter int unsigned WB_AWQ_DEPTH = 64
 ) (
     input logic                    clk,
     input logic                    reset,
@@ -54,7 +59,9 @@ module model_dma_fv
   assign rst_n = powered_q && !reset;
 
   always_comb begin
-    assume (watch_q[BEAT_ADDR_W-1:BASE_W-5] == '0);
+    if (powered_q) begin
+      assume (watch_q[BEAT_ADDR_W-1:BASE_W-5] == '0);
+    end
   end
 
   // the two units
@@ -106,7 +113,8 @@ module model_dma_fv
 
   egb_fetch #(
       .FETCH_OUTSTANDING(FETCH_OUTSTANDING),
-      .MAX_WIDTH        (MAX_WIDTH)
+      .MAX_WIDTH        (MAX_WIDTH),
+      .BURST_BEATS      (FETCH_BURST_BEATS)
   ) u_fetch (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -139,7 +147,10 @@ module model_dma_fv
   );
 
   egb_writeback #(
-      .WB_CREDITS(WB_CREDITS)
+      .WB_CREDITS(WB_CREDITS),
+      .BUF_WORDS (WB_BUF_WORDS),
+      .WRITES_MAX(WB_WRITES_MAX),
+      .AWQ_DEPTH (WB_AWQ_DEPTH)
   ) u_writeback (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -302,7 +313,7 @@ module model_dma_fv
   always_comb begin
     if (start) begin
       assume (start_base[MODEL_ADDR_W-1:BASE_W] == '0);
-      assume (!start_width[0] && (start_width >= COORD_W'(MIN_WIDTH)) &&
+      assume (!start_width[0] && (start_width >= COORD_W'(FRAME_MIN_WIDTH)) &&
               (start_width <= COORD_W'(FRAME_MAX_WIDTH)));
       assume ((start_height >= 1) && (start_height <= COORD_W'(MAX_LINES)));
       assume (ID_W'(start_id_q - close_id_q) < ID_W'(FRAMES));
@@ -636,8 +647,15 @@ module model_dma_fv
   logic [WOUT_W-1:0] writes_q;
   logic owed_b;
   logic owed_dropped;
+  logic ar_after_marker;
 
   assign owed_b = owed_q && owed_aw_q && b_fire && (owed_ahead_q == '0);
+  // a burst left over after a cut can read the beat once its frame's marker has gone, and then
+  // nothing is owed
+  assign ar_after_marker = ((ID_W'(start_id_q - ar_id) > ID_W'(start_id_q - send_id_q)) ||
+      (send_marker && (send_id_q == ar_id))) &&
+      ({1'b0, watch_q} >= {1'b0, frame_base_q[slot(ar_id)][MODEL_ADDR_W-1:6]} +
+      (BEAT_ADDR_W + 1)'((sent_total(ar_id) + 1'b1) >> 1));
   // the frame passed its last record on without the watched beat
   assign owed_dropped = owed_q && !owed_aw_q && send_marker && (send_id_q == owed_id_q) &&
       ({1'b0, watch_q} >= {1'b0, frame_base_q[slot(owed_id_q)][MODEL_ADDR_W-1:6]} +
@@ -651,7 +669,7 @@ module model_dma_fv
       writes_q <= '0;
     end else begin
       writes_q <= writes_q + WOUT_W'(aw_fire) - WOUT_W'(b_fire);
-      if (ar_watch) begin
+      if (ar_watch && !ar_after_marker) begin
         owed_q <= 1'b1;
         owed_id_q <= ar_id;
         owed_aw_q <= 1'b0;
@@ -675,35 +693,53 @@ module model_dma_fv
   assign ar_age = start_id_q - ar_id;
   assign aw_age = start_id_q - aw_id;
 
+  // a fault task may keep only the cut rule or only the bounds, so that the fault shows there
+  // rather than on the ordering it also breaks
+`ifndef BOUNDS_ONLY
+  always_comb begin
+    if (rst_n) begin
+      // the frame after a cut reads only once the cut has reached the fetch
+      read_after_cut : assert (!arvalid || !ar_new || (ar_age == ID_W'(FRAMES)) ||
+          !frame_cut_q[slot(ar_id - 1'b1)] || (ID_W'(take_id_q - ar_id) < ID_W'(FRAMES)));
+    end
+  end
+`endif
+
+`ifndef BOUNDS_ONLY
+`ifndef CUT_ONLY
   always_comb begin
     if (rst_n) begin
       // every read lies at the next beat of a started frame, inside it
       read_in_order : assert (!arvalid || ((ar_age != '0) && (ar_age <= ID_W'(FRAMES)) &&
           (araddr == ar_base + MODEL_ADDR_W'({ar_next, 6'd0})) &&
           (ar_next + CNT_W'(arlen) + 1'b1 <= ar_beats)));
-      // the frame after a cut reads only once the cut has reached the fetch
-      read_after_cut : assert (!arvalid || !ar_new || (ar_age == ID_W'(FRAMES)) ||
-          !frame_cut_q[slot(ar_id - 1'b1)] || (ID_W'(take_id_q - ar_id) < ID_W'(FRAMES)));
       read_once : assert (read_watch_q == 2'(read_watch_below));
       // the engine takes only records whose beat was requested
       read_before_take : assert (!take_fire || ((read_id_q != take_id_q) &&
           (ID_W'(read_id_q - take_id_q) < ID_W'(FRAMES))) ||
-          (CNT_W'(take_count_q >> 1) < read_next_q));
+          ((read_id_q == take_id_q) && (CNT_W'(take_count_q >> 1) < read_next_q)));
       write_in_order : assert (!awvalid || ((aw_age != '0) && (aw_age <= ID_W'(FRAMES)) &&
           (awaddr == frame_base_q[slot(aw_id)] + MODEL_ADDR_W'({aw_next, 6'd0})) &&
           (aw_next + CNT_W'(awlen) + 1'b1 <= aw_avail)));
       write_once : assert (write_watch_q == 2'(write_watch_below));
       read_after_write : assert (!ar_watch || !owed_q);
       write_after_read : assert (!aw_watch || (owed_q && !owed_aw_q && (owed_id_q == aw_id)));
+      // frames_in_order follows from this one, so the order task leaves it out to show the
+      // other failing on its own
+`ifndef ORDER_ONLY
       closed_after_writes : assert (!closed_pulse || ((aw_id != close_id_q) &&
           (ID_W'(aw_id - close_id_q) <= ID_W'(FRAMES))));
+`endif
       frames_in_order : assert ((ID_W'(start_id_q - close_id_q) <= ID_W'(FRAMES)) &&
           (ID_W'(start_id_q - take_id_q) <= ID_W'(start_id_q - close_id_q)) &&
           (ID_W'(start_id_q - send_id_q) <= ID_W'(start_id_q - close_id_q)));
     end
   end
+`endif
+`endif
 
   // buffer and queue bounds of the writeback
+`ifndef CUT_ONLY
   always_comb begin
     if (rst_n) begin
       buffer_two_frames : assert (buffer_frames <= 2);
@@ -711,6 +747,7 @@ module model_dma_fv
           u_writeback.u_aw_queue.push_ready);
     end
   end
+`endif
 
   logic unused;
   assign unused = ^{fetch_rec, line_valid, line_done, write_error, wdata, wstrb, arid, arsize,

@@ -2,19 +2,26 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof, the longest first
-FORMAL_RUNS := writeback.bmc fetch.short model_dma.short fetch.cover fetch.progress fetch.bmc \
+FORMAL_RUNS := writeback.bmc model_dma.short fetch.short fetch.cover fetch.progress fetch.bmc \
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
+# proofs too long for CI, run by formal-long
+FORMAL_LONG := model_dma.small_bmc
+FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
+
 # proofs that fail on the present RTL, each listed with its reason under Known issues
-FORMAL_KNOWN_FAILING := model_dma.pdr
+FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
-.PHONY: formal formal-faults formal-known $(FORMAL_TARGETS) $(FORMAL_KNOWN_TARGETS)
+.PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS) \
+  $(FORMAL_KNOWN_TARGETS)
 
 formal: formal-known $(FORMAL_TARGETS)
 
-$(FORMAL_TARGETS): formal-%:
+formal-long: $(FORMAL_LONG_TARGETS)
+
+$(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
 	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
@@ -40,3 +47,23 @@ $(FORMAL_KNOWN_TARGETS): formal-known-%:
 # every planted fault must make its proof fail
 formal-faults:
 	python3 dv/formal/faults.py --build $(FORMAL_BUILD)/faults --sby $(SBY)
+
+# clocks from reset until three frames have closed, with no wait in the environment, for the
+# smallest frame (the short task's 64 by 1) and the largest (the bmc task's 66 by 2), and for
+# every frame size of the small model; the harness registers without a reset start from a seeded
+# draw, as the proof leaves them free
+MODEL_DMA_SOURCES := rtl/egb_pkg.sv rtl/egb_fifo.sv rtl/egb_ram_1p.sv rtl/egb_fetch.sv \
+  rtl/egb_writeback.sv dv/formal/model_dma_fv.sv dv/formal/model_dma_depth.sv
+MODEL_DMA_SMALL := -GFETCH_WIDTH=16 -GFETCH_BURST_BEATS=2 -GWB_CREDITS=4 -GWB_BUF_WORDS=8 \
+  -GWB_WRITES_MAX=2 -GWB_AWQ_DEPTH=4 -GBASE_W=13
+MODEL_DMA_DEPTH_RUN = cd $(FORMAL_BUILD)/depth && $(SIM_RUN) $(addprefix $(CURDIR)/,$(MODEL_DMA_SOURCES)) \
+  --top model_dma_depth --seed $(SEED) $(call SIM_RANDOM_START,$(SEED),model_dma_fv)
+
+.PHONY: formal-depth
+formal-depth:
+	mkdir -p $(FORMAL_BUILD)/depth
+	$(MODEL_DMA_DEPTH_RUN) -GFRAME_WIDTH=64 -GFRAME_LINES=1 -GBASE_W=7
+	$(MODEL_DMA_DEPTH_RUN) -GFRAME_WIDTH=66 -GFRAME_LINES=2 -GBASE_W=13
+	for size in "8 1" "10 1" "8 2" "10 2"; do set -- $$size; \
+	  ( $(MODEL_DMA_DEPTH_RUN) $(MODEL_DMA_SMALL) -GFRAME_WIDTH=$$1 -GFRAME_LINES=$$2 ) || exit 1; \
+	done
