@@ -16,7 +16,7 @@ TEST_TARGETS :=
 include $(sort $(wildcard dv/*/rules.mk))
 include syn/pnr/rules.mk
 
-.PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit clean
+.PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit equiv-unit clean
 
 # the longest runs first, so that make -j keeps every core busy to the end
 ci: mutants formal coverage test lint elab
@@ -44,11 +44,17 @@ synth:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, e.g. UNIT=egb_engine"; exit 1; }
 	mkdir -p $(BUILD)/synth-$(UNIT)
-	printf '%s\n' $(COMMON_SRC) > $(BUILD)/synth-$(UNIT)/files.f
-	cat $(UNIT_F) >> $(BUILD)/synth-$(UNIT)/files.f
-	$(call SYNTH_RUN,$(UNIT),$(BUILD)/synth-$(UNIT)/files.f,syn/egb.sdc,$(BUILD)/synth-$(UNIT))
+	$(call SYNTH_RUN,$(UNIT),$(DESIGN_F),syn/egb.sdc,$(BUILD)/synth-$(UNIT))
 
-UNIT_F = $(or $(wildcard rtl/$(patsubst egb_%,%,$(UNIT)).f),$(error no file list for $(UNIT)))
+# one unit synthesized as for its layout, with the parameters that the top level gives it, and its
+# netlist proved equal to the RTL
+EQUIV_UNIT_BUILD = $(BUILD)/equiv-$(UNIT)
+
+equiv-unit:
+	@test -n "$(UNIT)" || { echo "set UNIT, e.g. UNIT=egb_out"; exit 1; }
+	rm -rf $(EQUIV_UNIT_BUILD)
+	$(call SYNTH_LAYOUT,$(UNIT),$(DESIGN_F),syn/egb.sdc,$(EQUIV_UNIT_BUILD)/synth,$(PNR_PARAMS_$(UNIT)))
+	$(call EQUIV_RUN,$(UNIT),$(DESIGN_F),$(EQUIV_UNIT_BUILD)/synth/$(UNIT).v,$(EQUIV_UNIT_BUILD)/synth/stages,$(EQUIV_UNIT_BUILD)/equiv,$(PNR_PARAMS_$(UNIT)))
 
 clean:
 	rm -rf $(BUILD)
@@ -58,7 +64,7 @@ MUTANT_UNITS ?= regs engine tracker fetch writeback frame_ctrl out morph shadow 
   mask_fork stats_fork stats_gate top
 # the rows run beside the proofs of the rows that resolved.tsv gives as equivalent
 .PHONY: mutants mutant-rows
-mutants: mutant-rows mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42
+mutants: mutant-rows mutant-equiv-m19 mutant-equiv-video mutant-equiv-m42 mutant-equiv-m22
 
 mutant-rows:
 	mkdir -p $(BUILD)/mutants
