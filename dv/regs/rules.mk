@@ -1,6 +1,6 @@
 REGS_BUILD := $(BUILD)/regs
 
-.PHONY: test-regs test-regs-verilator
+.PHONY: test-regs
 
 $(REGS_BUILD)/spec_regs.svh: doc/interface/registers.rst dv/regs/gen_regs.py
 	mkdir -p $(REGS_BUILD)

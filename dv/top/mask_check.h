@@ -190,6 +190,23 @@ class MaskCheck {
     }
   }
 
+  // complete frames since reset, and the zone counts that the readable bank
+  // holds after the first k of them (zero before the first)
+  size_t complete_frames() const {
+    auto found = complete_.find(0);
+    return found == complete_.end() ? 0 : found->second.size();
+  }
+
+  bool bank_after(size_t k, std::array<uint32_t, kZones>& zones) const {
+    zones.fill(0);
+    if (k == 0) return true;
+    if (k > complete_frames()) return false;
+    auto found = frames_.find(complete_.at(0)[k - 1]);
+    if (found == frames_.end() || !found->second.zones_ready) return false;
+    zones = found->second.zones;
+    return true;
+  }
+
   // The block has drained, so every frame has raised FRAME_DONE. A merged
   // FRAME_DONE leaves the numbering short, and the last frames are then
   // compared without their FRAME_DONE timing.

@@ -5,8 +5,9 @@ TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
   dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
-# the input FIFO's drop pulse, read by the harness
-TOP_PROBE := dv/top/egb_overflow_probe.sv dv/top/egb_overflow_probe_bind.sv
+# the input FIFO's drop pulse and the zone bank load, read by the harness
+TOP_PROBE := dv/top/egb_overflow_probe.sv dv/top/egb_overflow_probe_bind.sv \
+  dv/top/egb_zone_swap_probe.sv dv/top/egb_zone_swap_probe_bind.sv
 TOP_RTL := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f) $(TOP_PROBE)
 TOP_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model \
   -I$(CURDIR)/dv/top -I$(CURDIR)/dv/top/model
@@ -58,6 +59,9 @@ $(eval $(call TOP_SCENE,light_down_64x32,lighting,--width 64 --height 32 --frame
 $(eval $(call TOP_SCENE,light_steps_64x32,lighting,--width 64 --height 32 --frames 12 --seed 15 \
   --step 3:1.15 --step 4:1.15 --step 5:0.8 --step 6:0.8 --step 7:1.2 --step 8:1.25 --step 9:0.75 \
   --step 10:0.85))
+$(eval $(call TOP_SCENE,light_cuts_64x32,lighting,--width 64 --height 32 --frames 18 --seed 16 \
+  --step 3:1.2 --step 5:1.15 --step 6:0.8 --step 7:1.25 --step 8:1.2 --step 10:0.8 --step 11:0.85 \
+  --step 13:1.2 --step 16:0.8))
 $(eval $(call TOP_SCENE,dark_walker_128x32,dark_walker,--width 128 --height 32 --frames 14 --seed 7))
 $(eval $(call TOP_SCENE,strip_3840x32,walkers,--width 3840 --height 32 --frames 2 --seed 8))
 $(eval $(call TOP_SCENE,accuracy_64x32,static,--width 64 --height 32 --frames 300 --noise 6 --seed 9))
@@ -95,12 +99,13 @@ test-top: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 	$(TOP_RUN) --mask-dump --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
 	  $(TOP_CASES)
 
-# both builds run even when the first fails, so every figure is printed
+# both builds run even when the first fails, so every figure is printed; the 3840-wide overflow
+# case with its tail simulates for about ten minutes, so these cases get twice that
 test-stress: $(TOP_BUILD)/sim/Vegb_top $(TOP_BUILD)/sim10/Vegb_top $(TOP_SCENE_FILES)
 	status=0; \
-	$(TOP_RUN) --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
+	$(TOP_RUN) --timeout 1200 --harness $(TOP_BUILD)/sim/Vegb_top --logs $(TOP_BUILD)/logs \
 	  $(filter-out %_fo10.case,$(STRESS_CASES)) || status=1; \
-	$(TOP_RUN) --harness $(TOP_BUILD)/sim10/Vegb_top --logs $(TOP_BUILD)/logs \
+	$(TOP_RUN) --timeout 1200 --harness $(TOP_BUILD)/sim10/Vegb_top --logs $(TOP_BUILD)/logs \
 	  $(filter %_fo10.case,$(STRESS_CASES)) || status=1; \
 	exit $$status
 

@@ -40,6 +40,16 @@ uint64_t probe_drops = 0;
 
 void egb_overflow_drop() { probe_drops++; }
 
+// called by the probe bound into the register file at every edge that loads
+// the readable zone bank
+extern "C" void egb_zone_swap();
+
+namespace {
+uint64_t probe_swaps = 0;
+}
+
+void egb_zone_swap() { probe_swaps++; }
+
 namespace egb {
 namespace {
 
@@ -132,6 +142,14 @@ class Bench {
     hook_memory();
     hook_mask_port();
     hook_frame_kinds();
+    for (const std::string& word : CaseFile::words(test.get("zone_swap_reads"))) {
+      int zone = std::stoi(word);
+      if (zone < 0 || zone >= kZones) fail("zone_swap_reads takes zones 0 to 15: " + word);
+      swap_zones_.push_back(zone);
+    }
+    if (!swap_zones_.empty() && (!mask_check_ || test.has("reset") || test.has("fault"))) {
+      fail("zone_swap_reads needs mask: check, and no reset or input fault");
+    }
 
     ApbDriver::Port apb;
     apb.psel = &top_->apb_psel;
@@ -314,6 +332,10 @@ class Bench {
     top_->eval();
     context_->timeInc(1);
     cycle_++;
+    if (probe_swaps != swap_seen_) {
+      swap_seen_ = probe_swaps;
+      swap_edges_.push_back(cycle_);
+    }
 
     settle_input_beat(taken);
     apb_->after_edge();
@@ -325,6 +347,7 @@ class Bench {
     compare_output();
     track_frame_done();
     poll_counters();
+    swap_read_stream();
     if (cycle_ >= max_cycles_ && !timed_out_) {
       timed_out_ = true;
       fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
@@ -679,7 +702,8 @@ class Bench {
     kTagGain = 3,
     kTagZone = 4,
     kTagPoll = 5,
-    kTagDone = 6
+    kTagDone = 6,
+    kTagSwap = 7
   };
 
   void apb_done(const ApbDriver::Transfer& transfer) {
@@ -715,6 +739,12 @@ class Bench {
         break;
       case kTagDone:
         done_count_read(transfer.rdata, done_status_cycle_);
+        break;
+      case kTagSwap:
+        // one wait state, so the first access cycle ended one edge before this one
+        swap_reads_.push_back({cycle_ + 1 - transfer.wait_cycles,
+                               static_cast<int>((transfer.addr - kRegZoneCount) / 4),
+                               transfer.rdata, transfer.error});
         break;
       default:
         results_[transfer.id] = transfer;
@@ -1277,6 +1307,21 @@ class Bench {
   std::map<uint64_t, bool> frame_bypass_;
   bool out_line_open_ = false;
 
+  // zone_swap_reads: edges that loaded the readable zone bank, seen through the probe, and the
+  // zone count reads aimed at them
+  struct SwapRead {
+    uint64_t access_edge;
+    int zone;
+    uint32_t value;
+    bool error;
+  };
+  uint64_t swap_seen_ = probe_swaps;
+  std::vector<uint64_t> swap_edges_;
+  std::vector<SwapRead> swap_reads_;
+  std::vector<int> swap_zones_;
+  int64_t swap_latency_ = -1;
+  uint64_t swap_posted_ = 0;
+
   // beats dropped by the input FIFO, seen through the probe
   uint64_t probe_seen_ = probe_drops;
   uint64_t probe_errors_ = 0;
@@ -1371,6 +1416,8 @@ class Bench {
   void check_line_rate();
   void final_checks();
   void check_registers();
+  void swap_read_stream();
+  void check_swap_reads();
   void check_backlog();
 
   static void range(std::map<std::string, std::string>& settings, const std::string& key,
@@ -1959,10 +2006,22 @@ void Bench::final_checks() {
       fail("GAIN moved on a scene that must keep it at one");
     }
   }
+  // a case can ask for the gain of every frame the model ended
+  if (test_.get("gain_reads") == "every") {
+    if (!compare) fail("GAIN reads of every frame need the model comparison");
+    uint64_t missing = 0;
+    for (const auto& item : model_.gain_after) {
+      if (item.first < epoch_first_) continue;
+      bool read = false;
+      for (const auto& seen : gain_reads_) read = read || seen.first == item.first;
+      if (!read && missing++ < 5) fail("no GAIN read after frame " + std::to_string(item.first));
+    }
+    if (model_.gain_after.empty()) fail("no frame ended for the GAIN reads");
+  }
   for (const auto& item : model_.gain_after) {
-    if (item.second.init_line == kNoInitLine) continue;
-    std::printf("  model gains after frame %" PRIu64 ": 0x%04x, init line %u\n", item.first,
-                item.second.gain, item.second.init_line);
+    if (item.second.init_line == kNoInitLine && item.second.fresh_line == kNoInitLine) continue;
+    std::printf("  model gains after frame %" PRIu64 ": 0x%04x, init line %u, fresh line %u\n",
+                item.first, item.second.gain, item.second.init_line, item.second.fresh_line);
   }
   for (const std::string& text : test_.all("expect_gain_range")) {
     auto words = CaseFile::words(text);
@@ -2201,6 +2260,81 @@ void Bench::check_registers() {
   }
 }
 
+// Zone count reads in a window around each load of the readable zone bank. The last load
+// gives its distance from its frame's start, and the next window is placed by it, with the
+// reads four clocks apart and shifted by 0, 1, -1 and 2 clocks in turn.
+void Bench::swap_read_stream() {
+  if (swap_zones_.empty() || in_reset_ || timed_out_ || apb_->busy()) return;
+  size_t loads = swap_edges_.size();
+  if (loads == 0 || input_starts_.size() < loads) return;
+  swap_latency_ = static_cast<int64_t>(swap_edges_[loads - 1] - input_starts_[loads - 1]);
+  static const int kShift[4] = {0, 1, -1, 2};
+  int64_t access = static_cast<int64_t>(cycle_) + 3;
+  for (size_t frame = loads > 1 ? loads - 1 : 1; frame <= loads && frame < input_starts_.size();
+       frame++) {
+    int64_t aim = static_cast<int64_t>(input_starts_[frame]) + swap_latency_ + kShift[frame % 4];
+    if (access < aim - 12 || access > aim + 12 || (access - aim) % 4 != 0) continue;
+    int zone = swap_zones_[swap_posted_++ % swap_zones_.size()];
+    apb_->post(false, kRegZoneCount + 4 * zone, 0, 0xF, kTagSwap);
+    return;
+  }
+}
+
+// A read returns the bank that was readable in its first access cycle, so a load at the end
+// of that cycle is not seen and a load one edge earlier is.
+void Bench::check_swap_reads() {
+  if (swap_zones_.empty()) return;
+  if (!mask_check_) return;
+  size_t complete = mask_check_->complete_frames();
+  if (swap_edges_.size() != complete) {
+    fail("zone bank loaded " + std::to_string(swap_edges_.size()) + " times for " +
+         std::to_string(complete) + " complete frames");
+  }
+  uint64_t errors = 0, unknown = 0, at_load = 0, after_load = 0, telling_at = 0,
+           telling_after = 0;
+  for (const SwapRead& read : swap_reads_) {
+    if (read.error) fail("pslverr on a zone count read");
+    size_t bank = static_cast<size_t>(
+        std::lower_bound(swap_edges_.begin(), swap_edges_.end(), read.access_edge) -
+        swap_edges_.begin());
+    bool at = bank < swap_edges_.size() && swap_edges_[bank] == read.access_edge;
+    bool after = bank > 0 && swap_edges_[bank - 1] + 1 == read.access_edge;
+    std::array<uint32_t, kZones> want{}, other{};
+    size_t other_bank = at ? bank + 1 : (bank > 0 ? bank - 1 : 0);
+    if (!mask_check_->bank_after(bank, want) || !mask_check_->bank_after(other_bank, other)) {
+      unknown++;
+      continue;
+    }
+    bool telling = want[read.zone] != other[read.zone];
+    if (at) {
+      at_load++;
+      if (telling) telling_at++;
+    }
+    if (after) {
+      after_load++;
+      if (telling) telling_after++;
+    }
+    if (read.value != want[read.zone] && errors++ < 5) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "ZONE_COUNT %d read with its first access cycle ending at edge %" PRIu64
+                    " returns %u, model %u after %zu complete frames (bank load %s)",
+                    read.zone, read.access_edge, read.value, want[read.zone], bank,
+                    at ? "at that edge" : (after ? "one edge earlier" : "not adjacent"));
+      fail(text);
+    }
+  }
+  std::printf("  zone swap reads: %zu reads around %zu bank loads, %" PRIu64
+              " in the cycle of a load (%" PRIu64 " telling the banks apart), %" PRIu64
+              " in the cycle after (%" PRIu64 " telling), %" PRIu64 " differ from the model, "
+              "latency from start of frame to load %" PRId64 " clocks\n",
+              swap_reads_.size(), swap_edges_.size(), at_load, telling_at, after_load,
+              telling_after, errors, swap_latency_);
+  if (unknown) fail(std::to_string(unknown) + " zone swap reads without a model bank");
+  if (telling_at == 0) fail("no zone count read told the banks apart in the cycle of a load");
+  if (telling_after == 0) fail("no zone count read told the banks apart in the cycle after a load");
+}
+
 int Bench::run() {
   top_->rst_n = 0;
   for (int index = 0; index < 5; index++) tick();
@@ -2324,6 +2458,7 @@ int Bench::run() {
   if (!timed_out_) run_tail(frames);
   drain();
   final_checks();
+  check_swap_reads();
   check_tail();
   report_accuracy();
   check_chroma_drift();

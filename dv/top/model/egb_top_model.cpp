@@ -361,7 +361,7 @@ PairOut TopModel::engine_pair(Frame& frame, uint64_t pair) {
   auto resp = read_resp_.find(addr);
   bool err = resp != read_resp_.end() && resp->second != kRespOkay;
   const Pixel& even = frame.pixels[2 * pair];
-  uint32_t gain = frame_gain_.gain;
+  uint32_t gain = gain_for_line(frame_gain_, even.y);
   PairOut result;
   if (2 * pair + 1 < frame.pixels.size()) {
     PixelIn pixels[2] = {pixel_in(frame, even),
