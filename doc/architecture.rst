@@ -4,9 +4,9 @@ Microarchitecture
 Eggplant-BGS takes the ISP's 4:2:2 stream at one pixel per clock, reads each
 pixel pair's mixture record from DRAM a line ahead, classifies and updates the
 pixel in a fixed-latency engine, writes the record back in place and sends the
-pixel through the denoise blender to the output stream. Everything runs on one clock (``clk``) with one
-active-low asynchronous reset (``rst_n``), released through ``egb_reset_sync``.
-There are no clock-domain crossings.
+pixel through the denoise blender to the output stream. Everything runs on one
+clock (``clk``) with one active-low asynchronous reset (``rst_n``), released
+through ``egb_reset_sync``. There are no clock-domain crossings.
 
 ::
 
@@ -50,7 +50,7 @@ Units
      - mixture match and update engine
      - gain rescale, match, rank-0 distance, background decision, weight,
        mean and variance update, replacement, renormalization, sort, chroma,
-       initialization, packing; fixed latency, one pixel per clock. The
+       initialization and packing at fixed latency, one pixel per clock. The
        issue, credits and frame constants sit in ``egb_engine`` and the
        stages behind the issue in ``egb_engine_pipe``
    * - ``egb_tracker``
@@ -105,150 +105,123 @@ Units
      - holds a frame's first pixel at the engine input while two frames are
        ahead of the statistics unit or of the denoise blender
 
-Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``,
-FIFOs through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every
-unit has a bound checker module in ``rtl/chk`` that holds its concurrent
-assertions.
+Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``, FIFOs
+through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every unit has
+a bound checker module in ``rtl/chk`` that holds its concurrent assertions.
+
+Every read index covers its whole array, so the netlist is defined wherever
+the RTL is. ``egb_ram_1p`` sizes its simulation array to the full address
+range and reads rows past the last macro row as zero. ``egb_fifo``, the input
+FIFO's slot word and the blender's output word are read through a table over
+the pointer's full range, in which a value past the last entry reads that
+entry. The line map reads lines past its last row as initialized, and the
+tracker reads its bins through a zero-padded view of 64 entries. A register
+whose load conditions exclude each other is written with one enable and a
+complete choice of next value, because an open if/else-if chain on such
+conditions is synthesized as a parallel choice with an undefined default.
 
 Frame snapshots
 ---------------
 
 The frame controller commits the shadow registers when it pops a start of
-frame from its FIFO, and keeps two snapshots (``egb_snap_t``) indexed by frame
-parity. Every beat carries the parity of its frame. The engine copies the
-snapshot of a parity into its own slot when it issues the first pixel of that
-frame, and it never issues a start of frame of parity ``p`` while a beat of
-parity ``p`` is still in its pipeline. The writeback and the tracker copy the
-engine's slot (``eng_snap``) when they take the first record or sample of a
-frame. The shadow classifier, the morphology, the statistics and the denoise
-blender copy the engine's slot when they take the first beat of a frame.
-Because they can lag the engine by more than a frame when frames are short,
-the engine's input holds the first pixel of a frame while two frames have
-entered the engine whose first beat the statistics unit, or the blender, has
-not taken (``egb_stats_gate``).
-
-The snapshot carries the frame sequence number (``seq``, 8 bits, incremented
-per frame), ``invalidate`` (every line of the map was set at this commit) and
-``geom_change`` (base, width or height differs from the previous model frame,
-or the previous frame was a bypass frame).
+frame from its FIFO, and keeps two snapshots (``egb_snap_t``, with the fields
+of Video streams and frames, Start of frame) indexed by frame parity. Every
+beat carries the parity of its frame. The engine copies the snapshot of a
+parity into its own slot when it issues the first pixel of that frame, and it
+never issues a start of frame of parity ``p`` while a beat of parity ``p`` is
+still in its pipeline. The writeback and the tracker copy the engine's slot
+(``eng_snap``) when they take the first record or sample of a frame, and the
+units of the post-engine chain when they take the first beat. The chain can
+lag the engine by more than a frame when frames are short, so
+``egb_stats_gate`` holds the first pixel of a frame as Post-engine chain,
+Chain entry and forks requires.
 
 Unit interfaces
 ---------------
 
 Names follow ``source_destination_meaning``. A valid/ready pair transfers when
 both are high in the same cycle. Credit interfaces start full after reset and
-return one credit per freed entry in a one-cycle pulse.
+return one credit per freed entry in a one-cycle pulse. The ports of the fetch
+and the writeback, with the fence and the writeback's credits, are specified
+in Model memory traffic (Unit ports, Line fence, Frames and cuts). Those of
+the tracker are in Illumination tracker, Ports, and those of the chain entry
+and the mask fork in Post-engine chain, Chain entry and forks. The table lists
+the paths between units.
 
-Frame controller to engine
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
 
-``fc_eng_valid``, ``fc_eng_ready``, ``fc_eng_pix`` (``egb_pix_t``). One beat
-per pixel in raster order, padding pixels included (``pad``), or a cut marker
-(``cut`` set, no pixel) after the last pixel of a frame that a start of frame
-cut short. ``sof`` marks the first pixel of a frame, ``eol`` the last of a line
-and ``eof`` the last of a frame. ``init`` is set when the pixel's line is
-marked in the line map or a zone holding the pixel has a reset pending;
-``freeze`` when an enabled zone holding it is frozen. ``fc_snap[2]`` holds the
-snapshots by parity.
+   * - Path
+     - Signals and contents
+   * - frame controller to engine
+     - ``fc_eng_valid``, ``fc_eng_ready`` and ``fc_eng_pix`` (``egb_pix_t``),
+       one beat per pixel in raster order, padding pixels included
+       (``pad``), or a cut marker (``cut`` set, no pixel) after the last
+       pixel of a frame that a start of frame cut short. ``sof`` marks the
+       first pixel of a frame, ``eol`` the last of a line and ``eof`` the
+       last of a frame. ``init`` is set when the pixel's line is marked in
+       the line map or a zone holding the pixel has a reset pending, and
+       ``freeze`` when an enabled zone holding it is frozen. ``fc_snap[2]``
+       holds the snapshots by parity
+   * - fetch to engine
+     - ``fetch_eng_valid``, ``fetch_eng_ready`` and ``fetch_eng_rec``
+       (``egb_fetch_rec_t``), one record per pair in address order, popped
+       when the engine issues the even pixel of the pair. When a cut marker
+       follows an even pixel, the pair is completed with its odd pixel
+       treated as padding
+   * - engine to writeback
+     - ``eng_wb_valid`` and ``eng_wb_rec`` (``egb_wb_rec_t``) with no ready,
+       one record per pair or a cut marker. The engine spends one of its
+       ``WB_CREDITS`` credits when it issues the even pixel of a pair or a
+       cut marker, and gets it back on ``wb_eng_credit`` (`Credits`_)
+   * - engine to chain entry
+     - ``eng_out_valid`` and ``eng_out_result`` (``egb_result_t``) with no
+       ready, one result per pixel or a cut marker whose ``x`` holds the
+       frame width, against ``OUT_CREDITS`` credits returned on
+       ``out_eng_credit``
+   * - frame controller, fetch and writeback
+     - ``fc_fetch_start`` with ``fc_fetch_snap`` and ``fc_fetch_prev_cut``,
+       ``fetch_fc_idle``, ``eng_fetch_cut``, ``wb_fetch_fence``
+       (``egb_fence_t``), ``wb_fc_line_valid`` with ``wb_fc_line``
+       (``egb_line_done_t``) and ``wb_fc_closed``, as in Model memory
+       traffic
+   * - engine to tracker
+     - ``eng_trk_valid`` and ``eng_trk_sample``, one sample per pixel and
+       one per cut marker, and the gains back (``trk_eng_gain``,
+       ``egb_gain_t``)
+   * - frame controller to output stage
+     - ``fc_out_valid``, ``fc_out_ready`` and ``fc_out_pix`` (``egb_pix_t``)
+       carry bypass frames. ``out_fc_idle`` is high when both the output
+       stage and the blender hold nothing, ``eng_fc_idle`` when the engine
+       pipeline is empty, and ``out_fc_eof`` pulses when the last beat of a
+       frame leaves the port, from either unit
+   * - every unit to the register file
+     - one-cycle pulses of ``egb_events_t`` fields, ORed at the top level
+       into ``regs_events``. No two units drive the same field
 
-Fetch to engine
-~~~~~~~~~~~~~~~
+``m_axis_video`` is driven by the blender in model frames and by the output
+stage in bypass frames. ``tvalid`` is the OR of the two, the other signals
+come from whichever has ``tvalid`` set, and both see ``m_axis_video_tready``.
+The frame controller keeps the two apart in time.
 
-``fetch_eng_valid``, ``fetch_eng_ready``, ``fetch_eng_rec``
-(``egb_fetch_rec_t``). One record per pair in address order; ``err`` is set
-when any beat carrying the record returned SLVERR or DECERR. The engine pops a
-record when it issues the even pixel of a pair. When a cut marker follows an
-even pixel, the pair is completed with its odd pixel treated as padding. The engine pulses
-``eng_fetch_cut`` when it issues a cut marker. The fetch then stops reading the
-cut frame and drops that frame's records that are buffered or still in flight.
+In the chain, ``fork_shadow_*`` feeds the shadow classifier, whose
+``egb_class_t`` beats feed the morphology (``shadow_morph_*``), and
+``fork_denoise_*`` feeds the blender's result side. The morphology's
+``egb_mask_pix_t`` beats (``morph_mask_*``) enter ``egb_mask_fork``, which
+hands them to the statistics (``mask_stats_*``) and to the blender's class
+side (``mask_denoise_*``). The writeback's ``wb_fc_closed`` pulse passes
+through the statistics unit, which forwards it to the frame controller once
+the same frame's mask and tile writes have their responses too, so FRAME_DONE
+covers both ports.
 
-Frame controller to fetch
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``fc_fetch_start`` (pulse) with ``fc_fetch_snap`` (``egb_snap_t``) and
-``fc_fetch_prev_cut`` at each model frame's commit. The fetch holds one start
-while the previous frame is still reading. A start with ``fc_fetch_prev_cut``
-takes effect when ``eng_fetch_cut`` arrives; otherwise it takes effect when the
-previous frame has issued its last read. ``fetch_fc_idle`` is high when no
-frame is open and nothing is in flight.
-
-Engine to writeback
-~~~~~~~~~~~~~~~~~~~
-
-``eng_wb_valid`` and ``eng_wb_rec`` (``egb_wb_rec_t``), with no ready. One
-record per pair, or a cut marker. The engine starts with ``WB_CREDITS``
-credits and spends one when it issues the even pixel of a pair or a cut
-marker. The writeback returns ``wb_eng_credit`` while a buffer beat and a
-burst queue entry are free beyond those reserved for the credits out (see
-Credits).
-
-Engine to chain entry
-~~~~~~~~~~~~~~~~~~~~~
-
-``eng_out_valid`` and ``eng_out_result`` (``egb_result_t``), with no ready.
-One result per pixel, or a cut marker whose ``x`` holds the frame width. The
-engine starts with ``OUT_CREDITS`` and gets one back for every result that
-both the shadow classifier and the denoise blender have taken from the chain
-entry.
-
-Post-engine chain
-~~~~~~~~~~~~~~~~~
-
-``egb_stats_fork`` pushes every result into two FIFOs, keeping in each the
-fields that its unit reads, and returns ``out_eng_credit`` to the engine once
-both FIFOs freed the entry. ``fork_shadow_valid``, ``shadow_fork_ready`` and
-``fork_shadow_result`` feed the shadow classifier, whose ``egb_class_t``
-beats feed the morphology (``shadow_morph_valid``, ``morph_shadow_ready``,
-``shadow_morph_pix``). ``fork_denoise_valid``, ``denoise_fork_ready`` and
-``fork_denoise_result`` feed the blender's result side. The morphology's
-``egb_mask_pix_t`` beats (``morph_mask_valid``, ``mask_morph_ready``,
-``morph_mask_pix``) enter ``egb_mask_fork``, which hands each of them to the
-statistics (``mask_stats_*``) and to the blender's class side
-(``mask_denoise_*``) and lets it go once both have taken it. The writeback's
-``wb_fc_closed`` pulse passes through the statistics unit, which forwards it
-to the frame controller once the same frame's mask and tile writes have their
-responses too, so FRAME_DONE covers both ports.
-
-Engine and tracker
-~~~~~~~~~~~~~~~~~~
-
-``eng_trk_valid`` and ``eng_trk_sample`` (``egb_track_sample_t``): one sample
-per pixel and one per cut marker. ``luma`` is the pixel and ``mu0`` the slot 0
-luma mean of the record after the gain rescale and before the update, rounded
-half to even to an integer. ``stable`` is set when the pixel is not padding,
-not frozen and not initialized, the slot 0 weight is at least the background
-threshold T, and neither ``luma`` nor ``mu0`` is 0 or 1023. ``trk_eng_gain`` (``egb_gain_t``) and
-``trk_eng_ready``: the engine issues the first pixel of a frame only when
-``trk_eng_ready`` is high, which the tracker raises once it has finished the
-previous frame, so the gain a frame uses never depends on timing.
-
-Writeback to fetch and frame controller
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``wb_fetch_fence`` (``egb_fence_t``): the sequence number of the frame being
-written, whether it is open, the number of its lines whose every record has a
-B response, and ``closed`` once the frame ended (complete or cut) with no write
-outstanding. ``wb_fc_line_valid`` with ``wb_fc_line`` (``egb_line_done_t``)
-reports each line whose every record has a B response, with its error flag.
-``wb_fc_closed`` pulses when a frame closes.
-
-Output stage and frame controller
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``fc_out_valid``, ``fc_out_ready`` and ``fc_out_pix`` (``egb_pix_t``) carry
-bypass frames. ``m_axis_video`` is driven by the blender in model frames and
-by the output stage in bypass frames: ``tvalid`` is the OR of the two, the
-other signals come from whichever has ``tvalid`` set, and both see
-``m_axis_video_tready``. The frame controller keeps the two apart in time.
-``out_fc_idle`` is high when both the output stage and the blender hold
-nothing, ``eng_fc_idle`` when the engine pipeline is empty. ``out_fc_eof``
-pulses when the last beat of a frame leaves the port, from either unit.
-
-Events
-~~~~~~
-
-Each unit drives one-cycle pulses of ``egb_events_t`` fields. The top level
-ORs them into ``regs_events``; no two units drive the same field.
+As the engine issues an even pixel it registers whether the pixel's line is at
+or beyond ``init_line`` and at or beyond ``fresh_line``. A pair at or beyond
+``fresh_line`` and below ``init_line`` (Pixel processing, Gain) enters stage 0
+with ``GAIN_ONE``, so its rescale is skipped as for any gain of one. The
+engine issues the first pixel of a frame only while ``trk_eng_ready`` is high,
+which the tracker raises once it has finished the previous frame, so the gain
+a frame uses never depends on timing.
 
 Pipelines and latencies
 -----------------------
@@ -273,6 +246,15 @@ Pipelines and latencies
        it. There are 29 stage registers after issue. No multiply, add or
        compare feeds another within a stage, and the issue decision reads
        credit and occupancy flags that are formed a clock ahead
+   * - model read data to fetch buffer
+     - one clock. R enters a two-entry register at the port, so
+       ``m_axi_model_rready`` comes from flops and no port bit reaches the
+       buffer macros. The register passes a beat on in every clock in which
+       the buffer RAM was not read the clock before. A burst counts against
+       ``FETCH_OUTSTANDING`` until its last beat is taken on R, and the burst
+       tracking FIFO holds 16 entries (``FETCH_OUTSTANDING`` plus two,
+       rounded up to a power of two) for bursts whose last beat still waits
+       in the register
    * - bypass pixel to output port
      - two clocks from ``fc_out_pix`` to ``m_axis_video`` through a two-entry
        skid buffer
@@ -284,24 +266,21 @@ Pipelines and latencies
        the majority test and a one-bit-per-clock divider take about 66 clocks
        before ``trk_eng_ready`` rises again
    * - register file
-     - one wait state on every APB transfer, the read mux registered
+     - the read mux registered, for the wait state of Registers, Bus timing
 
 Credits
 -------
 
-The writeback buffer holds 64 beats (128 records) and its burst queue 64
-bursts. ``WB_CREDITS`` is 64, because each credit out reserves a whole beat
-and a queue entry: a record that ends a frame on a half beat uses a beat of
-its own, and every record or cut marker can close a burst. Odd records and
-cut markers give their reservation back when they arrive, so a full buffer
-still holds 128 records. The writeback therefore needs no bound on the frames
-that share its buffer, and asserts that beats taken plus credits out never
-exceed 64 and that queued bursts plus credits out never exceed the queue
-depth. Each of the two FIFOs of the chain
-entry holds ``OUT_CREDITS`` (64) results. The top level passes both values to the engine
-and to the unit that owns the buffer. Both lie well above what the engine
-pipeline holds itself, which at full rate is one record every second clock
-over its 30 clocks of depth and the results of its first 12 clocks.
+The writeback's buffer (64 beats, 128 records) and burst queue (64 bursts)
+take the credit rule of Model memory traffic, Unit ports, with ``WB_CREDITS``
+of 64, so a full buffer still holds 128 records and the writeback needs no
+bound on the frames that share it. It asserts that beats taken plus credits
+out never exceed 64 and that queued bursts plus credits out never exceed the
+queue depth. Each of the two FIFOs of the chain entry holds ``OUT_CREDITS``
+(64) results. The top level passes both values to the engine and to the unit
+that owns the buffer. Both lie well above what the engine pipeline holds
+itself, which at full rate is one record every second clock over its 30 clocks
+of depth and the results of its first 12 clocks.
 
 Memories
 --------
@@ -323,6 +302,24 @@ Memories
    * - writeback buffer
      - 64 beats of 512 bits
      - two fakeram7_64x256
+   * - shadow classifier line buffer
+     - five-pixel words, ``MAX_WIDTH``/5 words
+     - three fakeram7_256x256
+   * - mask morphology line buffers
+     - one ``egb_ram_1p`` per pass
+     - eight fakeram7_64x256
+   * - denoise blender line buffer
+     - one 252-bit word per pair column
+     - eight fakeram7_256x256
+   * - denoise blender delay line
+     - 5,760 words of six 42-bit entries
+     - 23 fakeram7_256x256
+   * - denoise blender mask lines
+     - background bits of two lines in sixteen-column words
+     - two fakeram7_128x64
+   * - denoise blender output buffer
+     - 704 words of eleven beats
+     - three fakeram7_256x256
    * - line map, tracker bins, zone rectangles
      - flops
      -
@@ -332,20 +329,17 @@ Memories
      - flops
      -
 
+The whole block holds 47 fakeram7_256x256, ten fakeram7_64x256 and two
+fakeram7_128x64 (``make synth``).
+
 Fence
 -----
 
-The fetch compares the last line of every read burst with the writeback's
-watermark for the previous frame, or waits for that frame to close when the
-base, width or height changed or the previous frame followed a bypass run.
-It ignores the fence until it has once seen ``closed`` low after reset,
-because the fence's reset value would otherwise look like a closed frame 0.
-The first model frame after a bypass run is treated the same way. The frame
-controller starts it only when every earlier frame is done, it reads without
-the fence, and the next frame waits until the fence has left the frame before
-the run, whose sequence number can alias with the new ones.
-The ordering rules and the protocol model that checked them are in the
-interface specification (Model memory traffic).
+The fetch applies the rules of Model memory traffic, Line fence to the last
+line of every read burst. It ignores the fence until it has once seen
+``closed`` low after reset, because the fence's reset value would otherwise
+look like a closed frame 0, and it treats the first model frame after a bypass
+run the same way.
 
 Shadow classifier
 -----------------
@@ -353,68 +347,218 @@ Shadow classifier
 ``egb_shadow`` works on one window step per clock. A step is an input pixel,
 or after a frame's last beat one of the ``W + 1`` steps of the drain, which
 stand for a line below the frame and a column to its right. Each step reads
-the two lines above it from the line buffer, forms the column sums of luma
-and background mean, and shifts them into a three-column window whose center
-is one line and one pixel behind the step. The step that starts a line
-closes the window of the previous line's last pixel with an empty column.
+the two lines above it from the line buffer, forms the column sums of luma and
+background mean, and shifts them into a three-column window whose center is
+one line and one pixel behind the step. The step that starts a line closes the
+window of the previous line's last pixel with an empty column.
 
-The line buffer is one ``egb_ram_1p`` of five-pixel words (three
-fakeram7_256x256 at ``MAX_WIDTH`` 3840). A queue of two words is read ahead of
-the steps, and each finished word is written back the clock after its last
-step has passed the chroma compare. Writes take the port first. Reads run at
-most two words ahead and writes trail by at most two, so a word is never read
-for the next line before its write at widths of 64 and more.
+A queue of two line buffer words is read ahead of the steps, and each finished
+word is written back the clock after its last step has passed the chroma
+compare. Writes take the port first. Reads run at most two words ahead and
+writes trail by at most two, so a word is never read for the next line before
+its write at widths of 64 and more.
 
 The arithmetic takes eight stages after the step is issued: the upper column
 sum and the chroma difference, the column sum and its absolute value, the
 chroma limit and the window shift, two adds of the window sums, the two ratio
 products, the two compares, and the class into a 16-entry output FIFO. Steps
-issue only while the FIFO has room for every output in flight, so the
-pipeline itself never stalls. A frame's first beat waits until the previous
-frame has left the pipeline, because the frame settings are single registers.
+issue only while the FIFO has room for every output in flight, so the pipeline
+itself never stalls. A frame's first beat waits until the previous frame has
+left the pipeline, because the frame settings are single registers.
 
 Denoise blender
 ---------------
 
-``egb_denoise`` has a result side and a class side that meet at a delay
-line. ``egb_denoise_window`` takes the results in pairs: the even pixel waits
-in a hold register until its odd partner arrives, and the pair is one window
-step. At most one step is issued every second clock, so the single-port line
-buffer (one 252-bit word per pair column, eight fakeram7_256x256) is read
-once and written once per step, the reads running up to two words ahead and
-the writes taking the port first. A step shifts its column into a window of
-three pair columns and hands the pair of centers two lines up to the filter,
-one pixel per clock. The step that starts a line closes the last pair of the
-line before with an outside column, and the drain issues two lines of steps
-without input.
+``egb_denoise`` has a result side and a class side that meet at a delay line.
+``egb_denoise_window`` takes the results in pairs. The even pixel waits in a
+hold register until its odd partner arrives, and the pair is one window step.
+At most one step is issued every second clock, so the single-port line buffer
+is read once and written once per step, the reads running up to two words
+ahead and the writes taking the port first. A step shifts its column into a
+window of three pair columns and hands the pair of centers two lines up to the
+filter, one pixel per clock. The step that starts a line closes the last pair
+of the line before with an outside column, and the drain issues two lines of
+steps without input.
 
 The background candidates of the incoming pair take eight stages beside the
 step (trust, weights, complements, products, sums, rounding, saturation) and
-are written into the step's word at the end, so they travel two lines with
-the samples. The spatial filter (``egb_denoise_filter``, placed in the
-window) takes fourteen stages: differences, the
-threshold and the weighted terms, five levels of the adder tree, the
-reciprocal table, the product, its rounding, the strength products, their sum
-and the final rounding. The delay line is an ``egb_input_fifo`` of 42-bit
-entries, six to a word, 5,760 words in 23 fakeram7_256x256. The window issues
-a step only while the delay line has room for everything in flight, from a
-credit registered a clock ahead.
+are written into the step's word at the end, so they travel two lines with the
+samples. The spatial filter (``egb_denoise_filter``, placed in the window)
+takes fourteen stages: differences, the threshold and the weighted terms, five
+levels of the adder tree, the reciprocal table, the product, its rounding, the
+strength products, their sum and the final rounding. The delay line is an
+``egb_input_fifo``. The window issues a step only while the delay line has
+room for everything in flight, from a credit registered a clock ahead.
 
-``egb_denoise_mask`` keeps the background bits of two lines in sixteen-column
-words (two fakeram7_128x64), forms a column count per class, and after three
-more stages the feather weight of each pair it closes. Pairs wait in an
-eight-entry queue. ``egb_denoise_mix`` takes a pair and its two candidates,
-the even one first, and issues the even pixel in the clock it takes the odd
-candidate and the odd pixel in the next, through four stages of products,
-sums and rounding. A cut pair makes it discard candidates up to the end
-marker and then send the completion of an open line. ``egb_denoise_out`` packs
-eleven beats to a word, each line from a new word, into 704 words (three
-fakeram7_256x256), and starts a line only when the word holding its
-``tlast`` has been written. Its reads run three words ahead of the port,
-because the last word of a line can hold a single beat (W = 3840) and a
-shallower queue then leaves a gap between lines.
+``egb_denoise_mask`` forms a column count per class from its mask lines, and
+after three more stages the feather weight of each pair it closes. Pairs wait
+in an eight-entry queue. ``egb_denoise_mix`` takes a pair and its two
+candidates, the even one first, and issues the even pixel in the clock it
+takes the odd candidate and the odd pixel in the next, through four stages of
+products, sums and rounding. A cut pair makes it discard candidates up to the
+end marker and then send the completion of an open line. ``egb_denoise_out``
+packs eleven beats to a word, each line from a new word, and starts a line
+only when the word holding its ``tlast`` has been written. Its reads run three
+words ahead of the port, because the last word of a line can hold a single
+beat (W = 3840) and a shallower queue then leaves a gap between lines.
 
-``make synth-unit UNIT=egb_denoise`` meets 360 MHz at the slow corner with
-125 ps to spare by the layout estimate, with 44,544 cells, 10,950 registers,
-34 fakeram7_256x256 and two fakeram7_128x64. Its latest path runs from the
-result input's delay of 700 ps to the window's pair register.
+Synthesis
+---------
+
+``make synth`` synthesizes the whole block at the slow corner (SS) with the
+RVT cells and the fakeram7 macros, and ``make synth-unit UNIT=...`` one unit
+with the same settings. Synthesis reads ``syn/egb.sdc``, where the reset is a
+false path, because it sees the reset net before it is buffered.
+
+In ``make synth`` the whole block has 306,199 cells and 77,046 registers and
+meets 360 MHz by 13 ps by the layout estimate, on a path of the engine's sort
+from the coarse key to the sort key. The slack of every unit, synthesized as
+for its layout, is given in `Eggplant-BGS`, Layout. The denoise blender alone
+(``make pnr``, synthesis step) has 44,341 cells, 10,950 registers, 34
+fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
+result input's delay of 700 ps to the window's job queue.
+
+Layout
+------
+
+The block is laid out unit by unit. ``MAX_WIDTH`` shrinks only the line
+buffers of the fetch, the shadow classifier, the morphology and the
+statistics, and the engine alone has 61,333 cells (``make pnr``), so a block
+of reduced size would stay far above 40,000 cells. The engine, the denoise
+blender and the frame controller are above 40,000 cells and are laid out
+whole.
+
+Every unit is taken through the stock OpenROAD-flow-scripts from one
+configuration and one SDC file (``syn/pnr/config.mk`` and
+``syn/pnr/constraints.sdc``). Its netlist comes from the slow-corner synthesis
+of ``make synth``, run on the unit alone without the ``XOR2x2`` and
+``XNOR2x2`` cells, whose fast-corner timing lacks an arc. Parameters that the
+top level sets are passed to the unit by ``PNR_PARAMS_<unit>`` in
+``syn/pnr/rules.mk`` (``WB_CREDITS`` of 64 for the engine and the writeback).
+``make equiv-unit UNIT=...`` runs the same synthesis of one unit and proves
+its netlist equivalent to the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Value
+   * - clock
+     - 2,777 ps (360 MHz)
+   * - input and output delay
+     - 50 ps minimum on every port but the clock. The maximum is 700 ps at
+       the ports of the block, and between units it follows the port budget
+       below
+   * - reset
+     - timed like any other input after placement (recovery and removal)
+   * - corners
+     - timing repaired and signed off at WC (SS, 0.63 V, 100 C) and BC (FF,
+       0.77 V, 25 C), sign-off on parasitics extracted from the routed
+       layout
+   * - RAM macros
+     - one Liberty file, used at both corners
+   * - floorplan
+     - 40% utilization, aspect ratio one, placement density 0.60, macro
+       halo 2 um
+   * - reset synchronizer, frame gate, mask fork
+     - fixed core of 26 um by 26 um, because the power straps do not fit a
+       core sized by utilization
+   * - denoise blender
+     - 36 RAM macros placed by the flow's macro placer, die of 510 um by
+       510 um
+
+The ports of every unit share the 2,777 ps period with the units they connect
+to. Each net between two units is given an arrival time. The driving unit must
+bring the net to its port by then, and the receiving unit gets the rest of the
+period, so the two port delays of a net add up to one period and a path from a
+flop of one unit to a flop of another is timed within one clock. A net arrives
+at 1,389 ps, or at 700 ps when it is driven straight from a flop, which leaves
+the receiving unit 2,077 ps. Where a ready or a pass-through crosses several
+units without a flop, each net of the chain has its own arrival, given below.
+The ports of the block keep their external 700 ps, the gates of the top level
+get 100 ps between the units they join, and every port keeps a minimum delay
+of 50 ps for hold. The wires of the top level are in neither unit's share.
+Synthesis of a unit, for ``synth-unit`` and for the layout, reads
+``syn/egb.sdc`` with 700 ps at every port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Net
+     - From, to
+     - Arrival (ps)
+   * - ``fc_eng_valid``
+     - frame controller, frame gate
+     - 1,000
+   * - ``fc_eng_pix``
+     - frame controller, engine
+     - 1,410
+   * - ``fc_eng_sof`` (through a top-level gate)
+     - frame controller, frame gate
+     - 1,510
+   * - ``gate_eng_valid``
+     - frame gate, engine
+     - 1,710
+   * - ``fetch_eng_ready``
+     - engine, fetch
+     - 2,050
+   * - ``eng_gate_ready``
+     - engine, frame gate
+     - 2,110
+   * - ``fc_eng_ready``
+     - frame gate, frame controller
+     - 2,230
+   * - ``fc_out_ready``
+     - output stage, frame controller
+     - 1,700
+   * - ``fork_shadow_*``
+     - chain entry, shadow classifier
+     - 1,300
+   * - ``fork_denoise_*``
+     - chain entry, denoise blender
+     - 1,250
+   * - ``shadow_morph_*``
+     - shadow classifier, morphology
+     - 1,000
+   * - ``mask_stats_*``, ``mask_denoise_*``
+     - mask fork, statistics and denoise blender
+     - 1,000
+   * - ``stats_mask_ready``
+     - statistics, mask fork
+     - 1,100
+   * - ``denoise_mask_ready``
+     - denoise blender, mask fork
+     - 1,300
+   * - ``mask_morph_ready``
+     - mask fork, morphology
+     - 1,500
+   * - ``morph_shadow_ready``
+     - morphology, shadow classifier
+     - 1,900
+   * - ``shadow_fork_ready``
+     - shadow classifier, chain entry
+     - 2,200
+   * - ``denoise_fork_ready``
+     - denoise blender, chain entry
+     - 1,600
+
+Hold repair pads every input path by about the clock tree's insertion delay
+(about 180 ps at the fetch's flops, ``make pnr``) against the minimum input
+delay of 50 ps, and stays within the flow's own limit of a fifth of the
+design. The buffers that it inserted in each unit are given in
+`Eggplant-BGS`, Layout.
+
+The few gates of the top level itself are not laid out: the start-of-frame
+qualifier of the frame gate, the choice of the output stream between the
+blender and the output stage, the joined end-of-frame and idle signals and the
+constant outputs.
+
+``make pnr`` runs the units two at a time on two cores each (``PNR_STREAMS``,
+``PNR_CORES``), and ``PNR_UNITS`` selects units. Each routed netlist is then
+proved equivalent to the unit's RTL. The figures of every unit are given in
+`Eggplant-BGS`, Layout. With the defaults, all fifteen units took 40 minutes
+of wall time and 4,249 s of CPU time (user and system) on an eight-core
+machine that other jobs shared. The denoise blender takes the longest, about
+half of that time on its own.

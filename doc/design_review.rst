@@ -1,11 +1,16 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had
-only the requirements and the plan, and again later by reading the plan and
-the requirements. Each finding below is a case that failed on the plan. The
-last column names the test or run that covers it, and says so plainly where
-that test is not yet written or does not yet pass.
+The design review found 39 cases that failed on the planned
+microarchitecture, 15 of high, 16 of medium and 8 of low severity. Release 1.0
+answers each of them with a change, except R8, where the default of eight
+reads in flight keeps the documented read latency limit of 1.91 us, measured
+by ``make test-stress`` outside CI. Every change is covered by a test in
+``make ci`` except R9f, N23 and N25, which only the synthesis, equivalence
+and layout runs outside CI show.
+
+The table gives each case with its change and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -53,7 +58,8 @@ that test is not yet written or does not yet pass.
      - high
      - A cut frame is closed at the cut. The fence opens when the previous
        frame is closed with no write outstanding.
-     - ``make model`` (protocol model); ``make test-dma`` cut cases;
+     - ``make model`` (protocol model, outside CI); ``make test-dma``:
+       ``cut_frames``, ``cut_first_frame``, ``rule7_cut_after_last``;
        ``make test-top``: ``top_input_errors``, ``top_cut_stress``
    * - R5
      - The first frame after reset is cut at line 100, or a write returns
@@ -80,8 +86,8 @@ that test is not yet written or does not yet pass.
      - medium
      - Frozen and padding pixels write back the gain-rescaled record without
        learning and are left out of the tracker.
-     - ``make test-engine`` (freeze with gain cases); ``make test-top``:
-       ``top_track_frozen``
+     - ``make test-engine`` (frozen pixels under random gains, bit exact
+       against the model); ``make test-top``: ``top_track_frozen``
    * - R8
      - A constant 2 us read latency at 4K30 timing needs 11.52 B per clock
        while 8 reads of 1 KB deliver 11.0, so the FIFO overflows around line
@@ -90,9 +96,10 @@ that test is not yet written or does not yet pass.
      - None at the default, which keeps eight reads in flight. The count is a
        parameter, and ten cover a constant 2 us. The limit of 1.91 us at the
        default is documented.
-     - ``make test-dma`` rate figures at constant 1.9 and 2.0 us;
-       ``make test-stress``: 1.9 us at 8 reads and 2.0 us at 10 reads do not
-       overflow, 2.0 us at 8 reads overflows, is counted and recovers
+     - ``make test-dma``: ``rate_constant_684`` and ``rate_constant_720``
+       (1.9 and 2.0 us, rates printed only); ``make test-stress``: 1.9 us
+       at 8 reads and 2.0 us at 10 reads do not overflow, 2.0 us at 8 reads
+       overflows, is counted and recovers
    * - R9a
      - Fast learning at the initialization frame would use a rate of one and
        a weight of one that Q0.16 cannot hold.
@@ -104,22 +111,23 @@ that test is not yet written or does not yet pass.
      - A writeback credit of one record cannot cover the engine's depth.
      - low
      - Credits cover the whole engine depth.
-     - ``make test-dma`` (write latencies of 2,000 to 3,000 clocks and the
-       stress case with W and B ready deasserted)
+     - ``make test-dma``: ``fence_64x32`` (write latencies of 2,000 to
+       3,000 clocks) and ``stress`` (W ready and B responses held back on
+       30% of clocks); the one pixel per clock check of every
+       ``make test-top`` case
    * - R9c
      - Denoise of a background pixel that matched nothing must use the
        rank-0 mean, or its output noise is near -9 dB.
      - low
      - Rank-0 mean as the target (see also N1).
-     - ``make noise-top`` (-17.1 dB luma, -17.6 dB chroma at the top against
-       -18.0 dB), ``make noise-model``, ``make test-denoise``
+     - ``make noise-top``, ``make noise-model``, ``make test-denoise``
    * - R9d
      - A read burst that straddles two lines must wait for the last line it
        touches.
      - low
      - The fence compares the last line of each burst.
-     - ``make model``; ``make test-dma`` straddling cases (widths 66, 130
-       and 3840)
+     - ``make model`` (outside CI); ``make test-dma``: ``rule3_straddle``,
+       ``widths_66_130``, ``width_3840``
    * - R9e
      - A beat with tuser while a long line is being dropped must start the
        new frame.
@@ -131,8 +139,8 @@ that test is not yet written or does not yet pass.
      - 40-bit words across two 39-bit macros waste area.
      - low
      - Words fill the 256-bit macros.
-     - ``make synth``: the netlist holds only fakeram7_256x256 and
-       fakeram7_64x256 macros
+     - ``make synth`` (outside CI): the netlist holds fakeram7_256x256,
+       fakeram7_64x256 and fakeram7_128x64 macros and no fakeram7_2048x39
    * - N1
      - 5x5 morphology over a converged background of 500. A strap 4 pixels
        wide at 800 is opened out of the mask, so the blender pulls it to the
@@ -142,9 +150,10 @@ that test is not yet written or does not yet pass.
      - An unmatched pixel takes the rank-0 mean only within five rank-0
        standard deviations. Every other unmatched pixel and every shadow
        pixel goes through the spatial filter (`Post-engine chain`).
-     - ``make test-top``: ``top_denoise_strap_5x5`` (strap within 23 of its
-       input, shadow pixels within 19, TH is 30) and the shadow cases
-       ``top_denoise_shadows_*``; ``make strap-model``
+     - ``make test-top``: ``top_denoise_strap_5x5``,
+       ``top_denoise_shadows_color_3x3_s15`` and
+       ``top_denoise_shadows_mono_3x3_s8`` (shadow pixels within TH);
+       ``make strap-model``
    * - N2
      - Alpha 1/1024, Cb mean 512, white balance moves Cb to 532. Each update
        of 0.02 rounds to zero in Q10.4, so the chroma mean never moves.
@@ -221,7 +230,8 @@ that test is not yet written or does not yet pass.
        no write of the model can be outstanding after a bypass run (`Model
        memory traffic`).
      - ``make test-top``: ``top_seq_alias_128``, ``top_seq_alias_255``,
-       ``top_seq_alias_511``; ``make test-dma``; ``make formal``
+       ``top_seq_alias_511``; ``make test-dma``: ``rule11_bypass_run_255``;
+       ``make formal``
        (``fetch.short``)
    * - N10
      - 64x32 frames with no blanking. Each frame costs about 74 clocks beyond
@@ -231,13 +241,11 @@ that test is not yet written or does not yet pass.
        and the specification states the minimum horizontal and vertical
        blanking for every frame size (`Video streams and frames`, minimum
        blanking).
-     - ``make test-top``: ``top_blank_min_64x32`` (300 frames);
-       ``make test-stress``: ``stress_blank_min_64x32_vblank`` and
-       ``stress_blank_min_3840x32_vblank``. At 3840 width with 3 clocks of
-       horizontal and no vertical blanking the input overflows
-       (``top_blank_min_3840x32``), below the minimum once the chain holds
-       the next frame. These cases run below the specification's minimum
-       blanking, are bit exact given the dropped beats and recover
+     - ``make test-top``: the ``top_blank_chain_*`` cases at the minimum
+       blanking; ``make test-stress``: ``stress_blank_chain_3840x32_3x3`` and
+       ``_5x5``. ``top_blank_min_64x32`` and the ``stress_blank_min_*``
+       cases run below the minimum, fail their backlog check as known
+       failures, and are bit exact given the dropped beats
    * - N11
      - A top-level run from random start state seed 9. The reset
        synchronizer starts at 0, so the internal reset is low from time 0
@@ -247,7 +255,7 @@ that test is not yet written or does not yet pass.
      - The checker skips the first edge of a run. The design holds PREADY
        low in reset.
      - ``make test-top``: ``top_random_init_seed9``; ``make top-seeds``
-       (outside CI)
+       (outside CI, not run on this release's RTL)
    * - N12
      - Static scene, 6 LSB noise, alpha 1/32. About 2% of background pixels
        match a spurious component of low weight in slot 1 or 2, keep their
@@ -257,8 +265,7 @@ that test is not yet written or does not yet pass.
      - A pixel within five rank-0 standard deviations takes the rank-0 mean
        with full trust, whichever slot it matched (`Post-engine chain`,
        denoise blender).
-     - ``make noise-model`` on the models (-17.2 dB); the top-level figure
-       waits for the blender to be connected
+     - ``make noise-model`` on the models, ``make noise-top`` at the top
    * - N13
      - A frame cut within its first line with the shadow classifier in the
        chain. The classifier holds one line, so the morphology receives the
@@ -268,8 +275,8 @@ that test is not yet written or does not yet pass.
        morphology sends on as one cut beat (`Post-engine chain`, mask
        morphology, cut frames). Its checker takes the marker as such.
      - ``make test-morph`` (lone markers); ``make test-top``:
-       ``top_mask_cuts``, ``top_mask_cut_runs``, ``top_reset_mid``,
-       ``top_mask_reset_mid``, ``top_cut_stress``
+       ``top_cut_stress`` (shadow classifier on), ``top_mask_cuts``,
+       ``top_mask_cut_runs`` (cuts in line 0)
    * - N14
      - A frame that invalidates the model is cut after line 0 and its writes
        are answered late. The first pixel of the next frame waits at the
@@ -288,8 +295,8 @@ that test is not yet written or does not yet pass.
      - high
      - As N9: the first frame after a bypass run waits for every earlier
        frame's FRAME_DONE and is read without the fence.
-     - ``make test-top``: ``top_seq_alias_128``; ``make test-dma``
-       (runs of 255, 128 and 256 frames)
+     - ``make test-top``: ``top_seq_alias_128``; ``make test-dma``:
+       ``rule11_bypass_run_255``, ``_128`` and ``_256``
    * - N16
      - The writeback takes records from the engine by credits that did not
        count its burst queue. Under the writeback's own interface rules the
@@ -301,7 +308,7 @@ that test is not yet written or does not yet pass.
        traffic`).
      - the queue assertions of ``egb_writeback_chk`` in ``make test-dma``
        and ``make test-top``; ``make mutant-equiv-m22`` (queue bound by
-       k-induction, outside CI)
+       k-induction, part of ``make mutants``)
    * - N17
      - Two frames that end a few clocks apart set FRAME_DONE once, so
        software cannot tell a merged interrupt from a lost frame.
@@ -339,9 +346,12 @@ that test is not yet written or does not yet pass.
        gain that frame measured, so the following step reads 1.5 instead
        of 1.2.
      - medium
-     - None yet. Listed under the README's known issues.
-     - ``make test-top``: ``top_track_cut_steps`` shows it; RTL and block
-       model agree
+     - A line at or beyond ``fresh_line`` and below ``init_line`` takes a
+       gain of exactly one (`Illumination tracker`, cut frames). The tracker
+       sets ``fresh_line`` to the ``init_line`` in use at every frame end.
+     - ``make test-top``: ``top_track_cut_steps`` (the step reads 0x4CDF,
+       within 3% of 1.2), ``top_track_cut_fresh``; ``make test-tracker``;
+       ``make test-engine``; planted faults M80 to M82
    * - N21
      - A frame that loses beats to input overflow and has no later start of
        frame. The harness could not tell a block that had stopped from a
@@ -354,3 +364,44 @@ that test is not yet written or does not yet pass.
      - ``make test-top``: ``top_gate_blender_runs``,
        ``top_gate_blender_runs6``, ``top_blank_min_3840x32``,
        ``top_out_overflow``; ``make test-stress``: ``stress_const_2000_fo8``
+   * - N22
+     - A cut model frame, a bypass frame, a model frame cut after all of its
+       reads were issued, and the next start ahead of that cut. The fetch
+       cleared its cut only at a start with ``fc_fetch_prev_cut``, so the
+       first frame's cut released the last start early, and the DMA
+       testbench hung with 142 records read and none popped.
+     - high
+     - Every start that takes effect forgets the last cut (`Model memory
+       traffic`, frames and cuts, ordering rule 12).
+     - ``make test-dma``: ``rule12_stale_cut``, with the fetch checker's
+       assertion that no start after a cut frame is taken before that
+       frame's cut
+   * - N23
+     - Equivalence of the routed netlists. Nine units' RTL held an x where an
+       index ran past its array or an if/else-if chain on exclusive
+       conditions left a default open, and those proofs took the x as don't
+       care.
+     - medium
+     - Every read index covers its whole array, and exclusive loads take one
+       enable (`Microarchitecture`, units). The equivalence script fails on a
+       reference that holds an x and never takes one as don't care.
+     - ``make equiv-unit UNIT=...`` and ``make pnr`` (outside CI). No test
+       in CI, because ``make elab`` does not look for an x
+   * - N24
+     - Layout of the model fetch. The read data port fed the buffer macros
+       directly, against about 240 ps of clock tree delay at their clock pins,
+       and hold repair took 10,661 buffers.
+     - medium
+     - R enters a two-entry register at the port and ``rready`` comes from
+       flops (`Model memory traffic`, bursts).
+     - ``make pnr`` (outside CI): 6,283 hold buffers in the fetch, within
+       the flow's own limit; ``make test-dma``; planted faults M83 to M85
+   * - N25
+     - Each unit was laid out against a port delay of 700 ps a side, so a
+       path from a flop of one unit to a flop of another was not timed within
+       one clock.
+     - medium
+     - The port delays of every net between two units add up to one period
+       (`Microarchitecture`, layout).
+     - ``make pnr`` (outside CI): every unit met at WC and BC, least setup
+       slack +5.3 ps (denoise blender)

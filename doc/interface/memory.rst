@@ -72,8 +72,11 @@ whole beat and discards the upper record. The writeback drives ``wstrb`` to
 Up to ``FETCH_OUTSTANDING`` (default 8) read bursts and 16 write bursts are
 outstanding. The fetch takes about seven clocks to prepare each read burst,
 which is well inside the 32 clocks that a 16-beat burst lasts on R. The fetch reserves room for every beat of a burst in its buffer
-before it drives ``arvalid``, so R data never waits for space. ``rready``
-falls only in a cycle in which the buffer RAM is read toward the engine.
+before it drives ``arvalid``, so R data never waits for space. R is taken
+into a two-entry register at the port, and ``rready`` is driven from flops.
+It falls only in the clock after one in which the buffer RAM was read toward
+the engine, so no R input reaches the buffer RAM in the clock it arrives. A
+burst counts as outstanding until its last beat is taken on R.
 The writeback drives W beats of a burst only after its AW was accepted.
 
 Read errors
@@ -162,8 +165,13 @@ Frames and cuts
 The fetch takes a start (``fc_fetch_start`` with its snapshot) into a one
 entry holding register. The start takes effect when the previous frame has
 issued its last read, or, with ``fc_fetch_prev_cut`` set, when
-``eng_fetch_cut`` has been seen. The cut may arrive before or after the start.
-A second start while one is held is an interface error.
+``eng_fetch_cut`` has been seen since the previous start took effect. The cut
+may arrive before or after the start. A cut belongs to the frame that is being
+read when it arrives, and every start that takes effect forgets it. A model
+frame that follows a bypass frame starts without ``fc_fetch_prev_cut`` even
+when the model frame before the bypass frame was cut, so a cut of that earlier
+frame never releases a later start. A second start while one is held is an
+interface error.
 
 On ``eng_fetch_cut`` the fetch stops issuing reads for the cut frame, drops
 every record of it that is buffered, and drops the R beats of every burst that
@@ -249,6 +257,14 @@ directed test of the DMA testbench.
    This rule is not in the model, which leaves out bypass frames. Test:
    model frames around bypass runs of 255, 128 and 256 frames, with the
    first B of the frame after the run held back.
+#. A cut releases only the start that follows its own frame. When the cut
+   was kept until the next start with ``fc_fetch_prev_cut`` set, a cut model
+   frame, a bypass frame and a cut model frame let the start after the last
+   frame take the first frame's cut. That start then took effect before the
+   last frame's cut, which stopped the new frame and dropped its records.
+   This rule is not in the model, which leaves out bypass frames. Test: that
+   sequence, with the last frame cut after all of its reads were issued and
+   the next start ahead of the cut.
 
 Murphi model
 ~~~~~~~~~~~~

@@ -130,9 +130,10 @@ Gain
 ~~~~
 
 The tracker's gains (``egb_gain_t``) are taken when the first pixel of a
-frame is processed and hold for the whole frame. Every pixel uses
-g = ``gain``, unsigned Q2.14. A pair on a line at or beyond ``init_line`` is
-initialized (see Initialization).
+frame is processed and hold for the whole frame. A pair on a line at or
+beyond ``init_line`` is initialized (see Initialization). A pair on a line at
+or beyond ``fresh_line`` and below ``init_line`` uses g = ``GAIN_ONE``, and
+every other pair uses g = ``gain``, unsigned Q2.14.
 
 Unpacking and rescale
 ~~~~~~~~~~~~~~~~~~~~~
@@ -449,14 +450,18 @@ tracker sample of the previous frame has left the engine.
    * - Output
      - Cycles after the odd pixel is taken
    * - result and tracker sample of the even pixel
-     - 10
-   * - result and tracker sample of the odd pixel
      - 11
+   * - result and tracker sample of the odd pixel
+     - 12
    * - record of the pair
-     - 27
+     - 30
 
-A cut marker's result and sample follow 10 cycles after it is taken, and its
-record 26 cycles after. At one pixel per clock, with every credit returned in
-the cycle its output leaves, the engine holds at most 12 output credits and 14
-writeback credits, so the defaults (``OUT_CREDITS`` = 64, ``WB_CREDITS`` =
-128) leave the rest to the consumers' own return latency.
+A cut marker's result and sample follow 11 cycles after it is taken, and its
+record 29 cycles after. A half pair enters the pipeline when its cut marker is
+first offered, whether or not the marker is taken then, so its result and
+sample follow 11 cycles and its record 30 cycles after that. At one pixel per
+clock, with every credit returned in the cycle its output leaves, a pair holds
+its output credits for about 13 cycles and its writeback credit for about 31,
+so the engine holds about 13 output credits and 16 writeback credits, and the
+defaults (``OUT_CREDITS`` = 64, ``WB_CREDITS`` = 128) leave the rest to the
+consumers' own return latency.

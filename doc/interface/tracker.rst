@@ -163,40 +163,63 @@ after a few lines decides on a sample of the top of the scene only.
 Cut frames
 ~~~~~~~~~~
 
-Every gain is relative to the model as the measured frame rescaled it. A
-complete frame rescales every record it writes, so after it the new gains are
+Every gain is relative to the model as the measured frame read it. The
+gains a frame uses have three fields:
+
+* ``gain``, the gain P applied to the records the frame reads,
+* ``init_line`` I, from which every line is initialized,
+* ``fresh_line`` F, from which the lines below I were initialized by the
+  previous frame and take a gain of exactly one.
+
+The engine initializes every pair on a line at or beyond I
+(`Pixel processing`_, Initialization), whatever the line initialization map
+holds. A pair on a line at or beyond F and below I is rescaled by
+``GAIN_ONE``, and every other pair by P. A record initialized in a frame
+holds that frame's lighting, so the gain measured in the same frame must not
+be applied to it again.
+
+A complete frame rescales or initializes every record it writes, so after it
+the new gains are
 
 * ``gain`` = G,
-* ``init_line`` = 4095, beyond every line.
+* ``init_line`` = 4095, beyond every line,
+* ``fresh_line`` = I.
 
 A cut frame leaves the records of the lines it did not complete without its
 gain. Those records are not rescaled later. When the gain that the cut frame
 applied was not ``GAIN_ONE``, its unfinished lines are initialized instead in
 the next frame, and in every frame after it until a frame completes them.
-The engine initializes every pair on a line at or beyond ``init_line``
-(`Pixel processing`_, Initialization), whatever the line initialization map
-holds.
 
 A cut marker carries in ``line`` the first line that the frame did not
 complete: the line of the last pixel issued, or the next line when that
 pixel ended its line, or 0 when the frame was cut before its first pixel.
-With c this value, and with P and I the ``gain`` and ``init_line`` that the
-cut frame used, the new gains are
+With c this value, the new gains are
 
 * ``gain`` = G,
 * ``init_line`` = c when P is not ``GAIN_ONE``,
-* ``init_line`` = max(c, I) when P is ``GAIN_ONE``.
+* ``init_line`` = max(c, I) when P is ``GAIN_ONE``,
+* ``fresh_line`` = I.
 
 A line that the cut frame reached in part is at c, so it is initialized in
 full, including the pairs before the cut that already hold P. With P equal to
 ``GAIN_ONE`` the lines from c up to I missed only a gain of one and keep
 their records, while the lines at or beyond I still wait for their
 initialization. Lines below c were completed by the cut frame, either
-rescaled by P or initialized. The rule is applied with ``track_en`` clear as
-well. After any sequence of complete and cut frames, a record that the
-engine reads on a line below ``init_line`` has been rescaled by every gain
-that the engine applied since the record was written, unless its line is
-initialized anyway.
+rescaled or initialized. The lines that the cut frame initialized lie from
+I up to c, below the new ``init_line``, and take ``GAIN_ONE`` in the next
+frame. A line from F up to I that the cut frame did not reach is
+initialized in the next frame when P is not ``GAIN_ONE``. When P is
+``GAIN_ONE``, such a line holds the lighting that G was measured against, so
+it takes G like any line below the new ``fresh_line``. The rules are applied
+with ``track_en`` clear as well.
+
+After any sequence of complete and cut frames, a record that the engine reads
+on a line below ``init_line`` has been rescaled by every gain that the engine
+measured since the frame that wrote it, unless its line is initialized
+anyway. This holds for the lines that ``init_line`` initializes. A record
+initialized for another reason (the line initialization map, a read error or
+a count of 0) in a frame whose measured gain is not one is rescaled by that
+gain in the next frame, as any other record of its line.
 
 Handshake and timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -215,4 +238,4 @@ Reset
 ~~~~~
 
 After reset ``trk_eng_ready`` is high, ``gain`` is ``GAIN_ONE``,
-``init_line`` is 4095 and the histogram is empty.
+``init_line`` and ``fresh_line`` are 4095 and the histogram is empty.
