@@ -691,7 +691,7 @@ there, and ``small_cut`` keeps only ``read_after_cut`` for the same reason and
 because its smaller model reaches the depth of ``model_start_before_cut``
 within a minute. A counterexample to ``buffer_two_frames`` needs three frames
 read and passed on, and the fence fault found none within the 36 cycles that
-``small_bounds`` reached in 30 minutes, so no fault yet shows that the proof
+``small_bounds`` reached in 30 minutes, so no fault shows that the proof
 would catch a third frame. ``model_stale_cut`` needs two cut frames before the
 third reads, and no failure came within the 41 cycles reached. A fault whose
 credits ignore the burst queue was not caught by ``small_bounds`` in 37 cycles

@@ -785,8 +785,8 @@ that the chain needs is therefore
      - 6 lines
      - 7 lines
 
-These are bounds taken from the units' specified figures. They are to be
-measured at the top once the chain is connected there.
+These are bounds taken from the units' specified figures, not least values.
+``make blank-sweep`` measures the least values at the top.
 
 Idle
 ^^^^
@@ -916,7 +916,7 @@ Targets
 ^^^^^^^
 
 The blend is chosen for the requirements' three figures, which are checked at
-the top once the unit is connected:
+the top:
 
 * Noise on converged background. At strength 15 a background pixel within
   five rank-0 standard deviations has c = 256, so w = 65,536, and inside a

@@ -244,24 +244,25 @@ directed test of the DMA testbench.
    exactly like a closed frame 0. When the first frame after reset has
    sequence number 0, the second frame would read before any write of the
    first had landed. The fetch therefore trusts the fence only after it has
-   once seen ``closed`` low. This case was found by the unit bench of the
-   RTL, not by the model, whose fence starts out invalid. Test: frames with
+   once seen ``closed`` low. The model does not show this case, because its
+   fence starts out invalid. Test: frames with
    ``seq`` 0 and 1 straight after reset, with frame 0's B responses held
    back.
 #. A bypass run leaves the fence on the last model frame before it. Its
    ``seq`` equals that of the first model frame after a run of 255 frames
-   and leads it by 127 after a run of 128, so the frame after that one read
-   before any of its predecessor's writes was answered. The first frame
-   after a run now starts with nothing outstanding and reads unfenced, and
-   the fetch trusts the fence again only once it has seen ``closed`` low.
+   and leads it by 127 after a run of 128, so the frame after that one could
+   read before any of its predecessor's writes was answered. The first frame
+   after a run therefore starts with nothing outstanding and reads unfenced,
+   and the fetch trusts the fence again only once it has seen ``closed`` low.
    This rule is not in the model, which leaves out bypass frames. Test:
    model frames around bypass runs of 255, 128 and 256 frames, with the
    first B of the frame after the run held back.
-#. A cut releases only the start that follows its own frame. When the cut
-   was kept until the next start with ``fc_fetch_prev_cut`` set, a cut model
-   frame, a bypass frame and a cut model frame let the start after the last
-   frame take the first frame's cut. That start then took effect before the
-   last frame's cut, which stopped the new frame and dropped its records.
+#. A cut releases only the start that follows its own frame. If the cut
+   were kept until the next start with ``fc_fetch_prev_cut`` set, a cut model
+   frame, a bypass frame and a cut model frame would let the start after the
+   last frame take the first frame's cut. That start would then take effect
+   before the last frame's cut, which would stop the new frame and drop its
+   records.
    This rule is not in the model, which leaves out bypass frames. Test: that
    sequence, with the last frame cut after all of its reads were issued and
    the next start ahead of the cut.

@@ -133,9 +133,8 @@ conditions:
   response arrives within 1,000 clocks of its burst's last W beat.
 * ``m_axis_video_tready`` is high.
 
-64x32 frames at ``h`` = 3 and ``v`` = 0, which stayed level before the
-denoise blender was connected, now fall behind the input and overflow it,
-because the blender forms the previous frame's last two lines before it
+64x32 frames at ``h`` = 3 and ``v`` = 0 fall behind the input and overflow
+it, because the blender forms the previous frame's last two lines before it
 takes the next frame's first result.
 
 Short frames without blanking after a frame of ``W`` pixels per line cost more
