@@ -627,7 +627,7 @@ open. No run within the depths brings a third frame into the buffer.
 
    * - Fault
      - Change
-     - Task, failing property, step
+     - Task, failing property, step (``formal-faults``)
    * - ``model_fence_bypass``
      - the fetch takes every fence as open
      - ``short``, ``read_after_write``, 23
@@ -791,7 +791,7 @@ copies.
      - Property
      - Engine
      - Result
-     - Time
+     - Time (``mutant-equiv-m22``)
    * - order
      - the response after an entry that ends a frame starts a new frame
      - smtbmc yices, k-induction

@@ -284,9 +284,9 @@ It checks that a record is written only by the frame that read it, that no
 frame reads an address before the previous writer's burst landed, that reads
 and writes move in address order within a frame, that the engine only takes
 records of its own frame, that R data arrives only for an open or dropped
-frame, and that the fence leaves a frame only once it is closed. It covers
-about 13 million states in under two minutes. ``make model`` also runs five
-rejected alternatives of the design and requires each to be caught.
+frame, and that the fence leaves a frame only once it is closed. ``make
+model`` covers about 13 million states in under two minutes, and it also runs
+five rejected alternatives of the design and requires each to be caught.
 
 The model leaves out beats (a record stands for a beat, so half beats and
 strobes are not modelled), read and write errors, line reports and the line
