@@ -45,11 +45,11 @@ Models
    * - shadow classifier model (``dv/top/model/egb_shadow_model.cpp``),
        shadow reference (``dv/shadow/shadow_ref.py``)
      - classes for ``test-shadow-model`` and ``test-shadow``. The reference
-       is the designer's NumPy, and the model's author read neither it nor
-       the RTL. They agree on every pixel of the reference's sets
+       is NumPy written with the RTL, and the model was written without
+       reading either. They agree on every pixel of the reference's sets
    * - denoise blender model (``dv/top/model/egb_denoise_model.cpp``)
      - the video of a frame from its results, clean classes and settings,
-       written without reading the RTL or the designer's computation. It
+       written without reading the RTL or the computation written with it. It
        stops on a filtered value outside the values that took part. Beside
        it ``noise-model`` and ``strap-model`` run the unrounded blend on the
        double-precision results, and compare ``near_rank0`` from a fetched
