@@ -711,8 +711,7 @@ Every row runs the test of its unit, except those below.
    * - M25, M28, M32, ``mutant-test-top-frame``
      - frame controller, top-level cases
    * - M30, ``mutant-test-top-chain``
-     - output stage, 51 of the 54 top-level cases it was run on
-       (``test-top``)
+     - output stage, the target's three cases
    * - M56 to M59, ``mutant-test-denoise`` (``test-denoise``)
      - denoise blender. M56 and M59 fail on the video, M58 on the checker's
        assertion that a pair meets the candidates of its own position, M57
