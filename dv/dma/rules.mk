@@ -66,7 +66,7 @@ mutant-equiv-m19:
 # the fault moved to the odd record, and the queue bound on a copy whose
 # credits reserve no burst queue entry. The cover must reach a response after
 # a frame end and one that reads the held error. mutant-equiv-m22-bounded runs
-# a bounded miter and its control, at the width of one data bit.
+# a bounded miter and its control, with two data bits standing for the data path.
 define M22_TREE
 	rm -rf $(DMA_PROOF)/M22
 	mkdir -p $(DMA_PROOF)/M22
