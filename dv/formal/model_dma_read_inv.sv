@@ -53,6 +53,15 @@ module model_dma_read_fv
       .*
   );
 
+  // the counter widths below fit the small configuration of the proof file only
+  localparam int unsigned CNT_W = 8;
+  localparam int unsigned SLICE_LAST = MODEL_DATA_W + 1;
+  localparam int unsigned BURST_RECS = FETCH_BURST_BEATS * RECS_PER_BEAT;
+
+  function automatic logic [1:0] slot(logic [2:0] id);
+    return id[1:0];
+  endfunction
+
   // lengths of the bursts on the port
   logic lengths_ok;
 
@@ -81,8 +90,8 @@ module model_dma_read_fv
   assign read_id = u_dma.read_id_q;
   assign held = u_dma.u_fetch.start_held_q;
   assign reading = u_dma.u_fetch.reading_q;
-  // the frame that the fetch took last
   assign seq = u_dma.u_fetch.seq_state_q;
+  // the frame that the fetch took last
   assign fetch_id = start_id - 3'd1 - 3'(held);
   assign pos_zero = (u_dma.u_fetch.pos_pair_q == '0) && (u_dma.u_fetch.pos_line_q == '0);
 
@@ -96,14 +105,6 @@ module model_dma_read_fv
   assign pos_recs = u_dma.u_fetch.pos_pair_q + u_dma.u_fetch.pos_line_q * fetch_pairs;
   assign fetch_total = fetch_pairs * (u_dma.u_fetch.frame_last_line_q + 1'b1);
   assign held_total = COORD_W'(u_dma.u_fetch.start_pairs_q) * u_dma.u_fetch.start_height_q;
-
-  localparam int unsigned CNT_W = 8;
-  localparam int unsigned SLICE_LAST = MODEL_DATA_W + 1;
-  localparam int unsigned BURST_RECS = FETCH_BURST_BEATS * RECS_PER_BEAT;
-
-  function automatic logic [1:0] slot(logic [2:0] id);
-    return id[1:0];
-  endfunction
 
   function automatic logic lines_ok(logic [2:0] id);
     lines_ok = 1'b0;
@@ -372,5 +373,17 @@ module model_dma_read_fv
       read_idle : assert (reading || u_dma.u_fetch.ar_valid_q || u_dma.read_done);
     end
   end
+
+`ifdef FENCE_INV
+  // the debt on the watched beat
+  always_comb begin
+    if (u_dma.rst_n) begin
+      owed_frame : assert (!u_dma.owed_q || ((u_dma.owed_id_q != start_id) &&
+          (3'(start_id - u_dma.owed_id_q) <= 3'(start_id - read_id))));
+      owed_write : assert (u_dma.owed_q || !u_dma.owed_aw_q);
+      owed_ahead : assert (!u_dma.owed_aw_q || (u_dma.owed_ahead_q < u_dma.writes_q));
+    end
+  end
+`endif
 
 endmodule

@@ -6,6 +6,10 @@ FORMAL_RUNS := writeback.bmc model_dma.short fetch.short fetch.cover fetch.progr
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
+# unbounded proofs of the read-side properties of the joint model, by k-induction
+FORMAL_READ_RUNS := model_dma_read.cut model_dma_read.order
+FORMAL_READ_TARGETS := $(addprefix formal-,$(FORMAL_READ_RUNS))
+
 # proofs too long for CI, run by formal-long
 FORMAL_LONG := model_dma.small_bmc
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
@@ -14,14 +18,14 @@ FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
-.PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS) \
-  $(FORMAL_KNOWN_TARGETS)
+.PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) \
+  $(FORMAL_LONG_TARGETS) $(FORMAL_KNOWN_TARGETS)
 
-formal: formal-known $(FORMAL_TARGETS)
+formal: formal-known $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS)
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
-$(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
 	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
