@@ -154,6 +154,16 @@ Results
      - unbounded
      - undecided at its 300 s limit, no property proved
      - ``formal-known-model_dma.small_pdr`` (known failure)
+   * - ``model_dma_read.cut``
+     - smtbmc yices
+     - unbounded, k = 20
+     - pass, 152 s
+     - ``formal-model_dma_read.cut``
+   * - ``model_dma_read.order``
+     - smtbmc yices
+     - unbounded, k = 20
+     - pass, 175 s
+     - ``formal-model_dma_read.order``
 
 The times are wall-clock on one core of a shared machine, from the task's own
 target. The covers reach a read of frame n+1 behind an open fence, a burst
@@ -236,10 +246,11 @@ Fault checks
 ------------
 
 ``make formal-faults`` requires the named task to fail on each fault below.
-Of its 30 faults, 28 made their task fail, in runs of the fault script on
+Of its 35 faults, 33 made their task fail, in runs of the fault script on
 groups of rows, and ``model_fence_bypass_bounds`` and ``model_stale_cut``
 were not caught within their 1,800 s limits (`Fetch and writeback
-together`_).
+together`_). The five rows of ``model_dma_read`` were run as one group after
+the others.
 Each fault was also applied to a copy of the sources and run in simulation
 with the unit's checker bound and the error limit raised, outside any make
 target: fetch and writeback faults in the ``FETCH_OUTSTANDING`` 8 build of
@@ -608,13 +619,131 @@ cycles of ``small_cut`` in 200 s, with the time per cycle doubling every one
 or two cycles. ``small_pdr`` proved no property within its 300 s limit
 (``formal-known-model_dma.small_pdr``), and runs of 12 minutes on the whole
 model and of 7 minutes on ``read_after_cut`` alone, outside make, proved none
-either. k-induction (smtbmc yices), also run outside make, failed its
+either. k-induction (smtbmc yices) on the harness alone, also run outside make, failed its
 induction step at once: at k = 6 on ``write_in_order``, from a state in which
 the writeback's next AW address lies outside every frame, and at k = 8 on
 ``read_after_cut`` alone, from a state in which the fetch reads a frame that
-the environment never started. No helper assertions have been written, so the
-joint proof of the small model holds only to the depth reached, which is less
-than one frame of the largest size.
+the environment never started.
+
+The read side of the small model is proved without a bound by
+``dv/formal/model_dma_read.sby``, with k-induction (smtbmc yices) at a depth
+of 20. Its top module ``model_dma_read_fv``, in
+``dv/formal/model_dma_read_inv.sv``, instantiates the harness unchanged and
+adds helper assertions that tie the harness's bookkeeping to the state of the
+fetch. The helpers are assertions of the same task, so they are proved
+together with the properties. The write-side assertions are removed from the
+model, not assumed, and no assumption is added to the harness's environment.
+The helpers read the units' registers by hierarchical names and change no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 24 14
+
+   * - Task
+     - Properties proved
+     - Target
+     - Time
+   * - ``model_dma_read.cut``
+     - ``read_after_cut``
+     - ``formal-model_dma_read.cut``
+     - 152 s
+   * - ``model_dma_read.order``
+     - ``read_in_order``, ``read_once``, ``read_before_take``
+     - ``formal-model_dma_read.order``
+     - 175 s
+
+The helpers name frames by start number, as the harness does. The frame that
+the fetch took last is the number of starts less one, and less one more while
+the fetch holds a start that it has not taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Helper assertions
+     - Invariant
+   * - ``open_uncut``, ``cut_remembered``, ``prev_cut_marked``,
+       ``bypass_drained``, ``closed_taken``
+     - The environment's open, cut and bypass flags agree with the ring of
+       frames. An open frame is not cut, a cut last frame stays marked until
+       the next start, every frame has drained after a bypass start, and a
+       frame that is no longer open has had its first record taken.
+   * - ``started_frames``, ``take_frame``, ``take_count_range``
+     - Every frame from the engine's to the last started has a legal base,
+       width and height in the ring, its cut count lies inside the frame, and
+       the engine's count lies inside the engine's frame.
+   * - ``held_open``, ``held_prev_cut``, ``held_take``, ``held_frame``
+     - A start held by the fetch belongs to the last started frame, which is
+       open and has given the engine no record. Its snapshot equals the
+       ring's entry, and it carries the cut flag of the frame before unless
+       the engine has passed that frame.
+   * - ``fetch_frame``, ``fetch_started``
+     - The fetch's frame registers equal the ring's entry of the frame it
+       took last. Before its first start the fetch is idle and the harness
+       has counted no read.
+   * - ``take_near``, ``take_past_cut``, ``take_past_read``, ``cut_seen``
+     - The engine's frame lies between the one before the fetch's frame and
+       the last started. It is past the frame before the fetch's if that
+       frame was cut, past the fetch's frame only when the fetch has stopped
+       reading, and past it whenever the fetch has seen a cut.
+   * - ``pos_range``, ``pos_even``, ``pos_start``, ``pos_addr``,
+       ``pos_read``
+     - The sequencer's line and pair lie inside the fetch's frame, or at its
+       end once reading has stopped. While a burst is to come, the records
+       before the position are even. The position's address is the frame's
+       base plus 32 bytes a record, and the harness's next and last beat of
+       the frame follow from the position.
+   * - ``calc_cap``, ``calc_len``, ``calc_pos``, ``calc_line``
+     - From the sequencer step that sets it on, each burst register equals
+       its function of the position: the page room, the burst length, the AR
+       address and length, the frame end, the next address and the next line
+       and pair.
+   * - ``seq_state_range``, ``reading_busy``, ``issue_valid``,
+       ``issue_state``
+     - The sequencer holds a legal state, is busy while reading, and is in
+       the issue step exactly while AR is valid.
+   * - ``read_first``, ``read_frame``, ``read_partial``, ``read_pending``,
+       ``read_idle``, ``read_cut``, ``read_extra``, ``pending_cut``,
+       ``read_count``, ``read_none``, ``take_read``
+     - The harness's read frame is the fetch's frame once the fetch has
+       issued a burst of it, and the frame before otherwise. The harness
+       takes the frame as read exactly when the fetch has no burst of it left
+       to issue, and its cut flags mark an AR that is still valid after the
+       fetch's cut. The engine's frame is the read frame, the one before or,
+       with no record taken, the one after.
+   * - ``port_bursts``, ``port_room``, ``port_beat``, ``port_lengths``
+     - The memory's queue holds exactly the fetch's outstanding bursts, each
+       of at most ``BURST_BEATS`` beats, and has room for the AR that waits.
+   * - ``track_bursts``, ``track_pointers``, ``slice_open``,
+       ``slice_range``, ``slice_pointers``, ``drop_range``
+     - The burst tracker holds the bursts on the port and those whose last
+       beat waits in the R slice. The slice's newest beat ends a burst exactly
+       when no burst is half returned. The bursts to drop are the oldest, and
+       after a cut they are all of them and the AR that waits.
+   * - ``reserved_beats``, ``used_words``, ``buffer_pointers``,
+       ``hold_room``, ``hold_pointers``
+     - The fetch's reserved words are the beats of the waiting AR, the slice
+       and the port. Its used words are the reserved and the stored words,
+       and the buffer and hold pointers agree with their counts.
+   * - ``records_owed``
+     - The records that the fetch holds or will deliver (hold registers, the
+       word being read, the buffer, the slice and the port, less the dropped
+       bursts and the empty half of an odd frame's last beat) equal the
+       records that the harness has seen requested and the engine has not
+       taken.
+
+``read_after_write`` is not proved. Task ``fence`` of the same file, which
+has no target, fails its induction step at once. The helpers in its
+``FENCE_INV`` block state that a debt belongs to a frame that has read. The
+last induction trace, at depth 20, fails on ``owed_write`` and
+``owed_ahead``. An AW burst covers the watched beat while no read owes it,
+which is the state that ``write_after_read`` excludes, and a B response
+comes while the harness counts no write burst without one, so the count of
+bursts ahead of the watched write wraps below zero. The fence also rests on
+the writeback's response state and on ``closed_after_writes``, because a
+frame of another geometry waits for the one before it to close. The fence therefore needs the
+write-side helpers first, and ``read_after_write`` and every write-side
+property of the small model hold only to the depths reached above.
 
 Every credit that the engine holds reserves a buffer word and a burst queue
 entry, so the queue cannot overflow. The buffer takes beats of any number of
@@ -680,6 +809,21 @@ open. No run within the depths brings a third frame into the buffer.
        traffic, Ordering rules, rule 12
      - ``small_cut``, not caught, no failure in 41 cycles before the 1,800 s
        limit
+   * - ``model_read_repeat_unbounded``
+     - as ``model_read_repeat``
+     - ``model_dma_read.order``, helper ``pos_addr``, 10
+   * - ``model_read_skip_unbounded``
+     - as ``model_read_skip``
+     - ``model_dma_read.order``, helper ``pos_addr``, 10
+   * - ``model_cut_keeps_records_unbounded``
+     - as ``model_cut_keeps_records``
+     - ``model_dma_read.order``, helper ``records_owed``, 17
+   * - ``model_start_before_cut_unbounded``
+     - as ``model_start_before_cut``
+     - ``model_dma_read.cut``, helper ``cut_seen``, 17
+   * - ``model_stale_cut_unbounded``
+     - as ``model_stale_cut``
+     - ``model_dma_read.cut``, helper ``cut_seen``, 18
 
 ``test-dma`` fails on each of the seven distinct faults of the full model. The
 faults of the small tasks were not run in simulation. Both bounds of the
@@ -698,7 +842,12 @@ credits ignore the burst queue was not caught by ``small_bounds`` in 37 cycles
 within 1,800 s. By a count of the bursts that two overlapping frames can form,
 the fence leaves at most four of them waiting for AW in the small model, as
 many as the queue holds, so that fault is likely equivalent there and is not
-in the table. ``read_once`` and ``write_once`` have no fault of their own,
+in the table. Each fault of the k-induction tasks fails a helper assertion in
+the base case, a trace from reset, before the property that it targets,
+because the helpers state the fetch's state at every clock. The base case
+runs to the task's depth of 20, one more than the latest of these steps, and
+the stale cut that ``small_cut`` did not reach is caught there at step 18.
+``read_once`` and ``write_once`` have no fault of their own,
 because the faults that break them fail ``read_in_order`` or
 ``write_in_order`` first.
 
@@ -853,10 +1002,12 @@ pixels to keep the frame within reach of the depth, and the drain bound for
 larger frames is not proved.
 
 The joint proof covers read and write errors, bypass runs, cuts and reset at
-any clock, but it is bounded to 23 cycles (34 with one-line frames), which
-holds no whole frame, and its unbounded runs do not finish. The small model
-needs 114 cycles for three frames and is checked to 32 cycles, which holds one
-whole frame of 8 by 1 and none of the larger sizes. The two-frame bound on the
+any clock, but at full size it is bounded to 23 cycles (34 with one-line
+frames), which holds no whole frame, and its unbounded runs do not finish. In
+the small model ``read_after_cut``, ``read_in_order``, ``read_once`` and
+``read_before_take`` hold without a bound. Its other properties, among them
+``read_after_write``, are checked to 32 cycles, which holds one whole frame of
+8 by 1 and none of the larger sizes, although three frames need 114. The two-frame bound on the
 writeback buffer is not shown beyond the depths. The proof leaves out the
 frame controller and engine RTL, record data, frames wider than 66 pixels or
 taller than 2 lines, and bases at or above 8 KB.
