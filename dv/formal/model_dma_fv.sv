@@ -696,6 +696,7 @@ module model_dma_fv
   // a fault task may keep only the cut rule or only the bounds, so that the fault shows there
   // rather than on the ordering it also breaks
 `ifndef BOUNDS_ONLY
+`ifndef WRITE_ONLY
   always_comb begin
     if (rst_n) begin
       // the frame after a cut reads only once the cut has reached the fetch
@@ -704,11 +705,13 @@ module model_dma_fv
     end
   end
 `endif
+`endif
 
 `ifndef BOUNDS_ONLY
 `ifndef CUT_ONLY
   always_comb begin
     if (rst_n) begin
+`ifndef WRITE_ONLY
       // every read lies at the next beat of a started frame, inside it
       read_in_order : assert (!arvalid || ((ar_age != '0) && (ar_age <= ID_W'(FRAMES)) &&
           (araddr == ar_base + MODEL_ADDR_W'({ar_next, 6'd0})) &&
@@ -718,11 +721,14 @@ module model_dma_fv
       read_before_take : assert (!take_fire || ((read_id_q != take_id_q) &&
           (ID_W'(read_id_q - take_id_q) < ID_W'(FRAMES))) ||
           ((read_id_q == take_id_q) && (CNT_W'(take_count_q >> 1) < read_next_q)));
+`endif
       write_in_order : assert (!awvalid || ((aw_age != '0) && (aw_age <= ID_W'(FRAMES)) &&
           (awaddr == frame_base_q[slot(aw_id)] + MODEL_ADDR_W'({aw_next, 6'd0})) &&
           (aw_next + CNT_W'(awlen) + 1'b1 <= aw_avail)));
       write_once : assert (write_watch_q == 2'(write_watch_below));
+`ifndef WRITE_ONLY
       read_after_write : assert (!ar_watch || !owed_q);
+`endif
       write_after_read : assert (!aw_watch || (owed_q && !owed_aw_q && (owed_id_q == aw_id)));
       // frames_in_order follows from this one, so the order task leaves it out to show the
       // other failing on its own
@@ -747,6 +753,11 @@ module model_dma_fv
           u_writeback.u_aw_queue.push_ready);
     end
   end
+`endif
+
+  // helper invariants of the unbounded write-side proof
+`ifdef WRITE_INV
+`include "model_dma_write_inv.sv"
 `endif
 
   logic unused;

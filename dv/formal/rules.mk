@@ -6,6 +6,10 @@ FORMAL_RUNS := writeback.bmc model_dma.short fetch.short fetch.cover fetch.progr
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
+# unbounded proofs of the write side of the small model
+FORMAL_WRITE_RUNS := model_dma_write.write
+FORMAL_WRITE_TARGETS := $(addprefix formal-,$(FORMAL_WRITE_RUNS))
+
 # proofs too long for CI, run by formal-long
 FORMAL_LONG := model_dma.small_bmc
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
@@ -15,13 +19,13 @@ FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS) \
-  $(FORMAL_KNOWN_TARGETS)
+  $(FORMAL_KNOWN_TARGETS) $(FORMAL_WRITE_TARGETS)
 
-formal: formal-known $(FORMAL_TARGETS)
+formal: formal-known $(FORMAL_TARGETS) $(FORMAL_WRITE_TARGETS)
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
-$(FORMAL_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
 	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
