@@ -612,9 +612,116 @@ either. k-induction (smtbmc yices), also run outside make, failed its
 induction step at once: at k = 6 on ``write_in_order``, from a state in which
 the writeback's next AW address lies outside every frame, and at k = 8 on
 ``read_after_cut`` alone, from a state in which the fetch reads a frame that
-the environment never started. No helper assertions have been written, so the
-joint proof of the small model holds only to the depth reached, which is less
-than one frame of the largest size.
+the environment never started. Without helper assertions, the joint proof of
+the small model holds only to the depth reached, which is less than one frame
+of the largest size. The helper invariants of the write side are described
+below.
+
+Unbounded proof of the write side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``model_dma_write.write`` proves five write-side properties of the small model
+unbounded: ``write_in_order``, ``write_once``, ``closed_after_writes``,
+``frames_in_order`` and ``burst_queue_room``. It runs k-induction with k = 1
+on smtbmc bitwuzla, and took 104 s on one core (``make
+formal-model_dma_write.write``). Yices had not closed the induction step of
+an earlier, smaller set of invariants after 10 minutes, so the task uses
+Bitwuzla. The harness is compiled with ``WRITE_ONLY``, which leaves out the
+read-side assertions, and ``WRITE_INV``, which includes the helper invariants
+of ``dv/formal/model_dma_write_inv.sv``. Every helper is an assertion of the
+same proof. The environment is that of the harness, and no assumption was
+added. The helpers read the writeback's registers and queue entries by
+hierarchical reference, and one register of their own (``frame_lines_q``)
+records the height of each started frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Invariant
+     - States
+   * - ``inv_credits``, ``inv_entries``
+     - the engine's credits plus the credit in flight equal the writeback's
+       ``credits_out_q``, and queued bursts, the beat stage and the credits
+       out together take at most ``AWQ_DEPTH`` entries, as in the burst queue
+       proof of planted fault M22
+   * - ``inv_awq_pointers``, ``inv_bq_pointers``
+     - the write pointer of the burst queue and of the response queue lies
+       ``count_q`` entries past the read pointer
+   * - ``inv_close_behind_start``, ``inv_send_behind_start``,
+       ``inv_take_behind_send``
+     - frames close, are passed on, are taken and start in that order, with
+       at most four open
+   * - ``inv_ends_pending``
+     - the frames passed on and not yet closed are as many as the frame ends
+       held by the beat stage, both queues and ``close_pending_q``
+   * - ``inv_take_count``, ``inv_send_count``, ``inv_send_limit``,
+       ``inv_open_frame``
+     - the engine's counts lie within their frame, sending never passes
+       taking, and the open frame is not cut
+   * - ``inv_frame_geometry``, ``inv_frame_cut``
+     - every open frame has a base, width, height, record total and cut that
+       a start and a cut allow
+   * - ``inv_awq_marker``, ``inv_awq_addr``, ``inv_awq_fit``, ``inv_awq_end``
+     - a queued burst belongs to the frame after the frame ends ahead of it,
+       starts at the beats of that frame issued on AW plus those of the bursts
+       ahead of it, fits in the beats its records formed, and reaches the
+       frame's last beat if it ends the frame. A marker ends its frame
+   * - ``inv_build_addr``, ``inv_beat_addr``, ``inv_build_sum``
+     - the burst builder and the beat stage continue the queue, and the beats
+       issued, queued, built and staged of the frame being passed on add up to
+       the beats that its records formed
+   * - ``inv_stage_frame``, ``inv_stage_one``, ``inv_stage_idle``,
+       ``inv_half``, ``inv_rec_slot``
+     - the intake and the beat stage agree with the engine's frame and count
+   * - ``inv_write_window``, ``inv_write_next``, ``inv_resp_written``,
+       ``inv_write_lag``
+     - the harness's AW pointer lies between the oldest open frame and the
+       frame being passed on, past every frame whose end reached the response
+       side, and at most one frame behind the first queued burst
+
+Note that the environment lets the engine take or send a record in the cycle
+of a cut, so a cut frame can hold one record more than its cut. Such a frame
+never ends, which no safety property sees, and ``inv_take_count`` and
+``inv_send_limit`` allow that record.
+
+``write_after_read`` and ``buffer_two_frames`` remain bounded, because both
+rest on the read side and the fence as well. ``model_dma_write.all`` asserts
+all seven properties with the same invariants and has no make target. Its
+induction step fails within 10 s, first on ``buffer_two_frames``, from a state
+in which the harness's W pointer (``wout_id_q``) lies two frames behind the
+oldest open frame with ``wout_next_q`` at 255, because no invariant relates
+the W beats to the writeback's W queue, buffer read pointer and W output
+FIFO. With ``buffer_two_frames`` left out, it fails on ``write_after_read``,
+from a state in which the watched beat is owed by a frame that has not
+started, with its write already counted, while frame 6 issues a write over
+the beat. No invariant yet relates the debt registers (``owed_q``,
+``owed_id_q``, ``owed_aw_q``) to the reads of each frame.
+
+Four rows of ``dv/formal/faults.txt`` plant faults of the write side in this
+task, and each made it fail. Because the base case has a depth of one, each
+fails at its induction step rather than by a trace from reset, which the fault
+script reports apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Fault
+     - As
+     - Failing assertions
+   * - ``model_queue_short_kind``
+     - ``model_queue_short``
+     - ``burst_queue_room``, ``inv_awq_pointers``
+   * - ``model_write_skipped_kind``
+     - ``model_write_skipped``
+     - ``inv_awq_end``
+   * - ``model_write_last_addr_kind``
+     - ``model_write_last_addr``
+     - ``inv_awq_addr``
+   * - ``model_close_repeats_kind``
+     - ``model_close_repeats``
+     - ``closed_after_writes``
 
 Every credit that the engine holds reserves a buffer word and a burst queue
 entry, so the queue cannot overflow. The buffer takes beats of any number of
