@@ -624,9 +624,8 @@ Unbounded proof of the write side
 unbounded: ``write_in_order``, ``write_once``, ``closed_after_writes``,
 ``frames_in_order`` and ``burst_queue_room``. It runs k-induction with k = 1
 on smtbmc bitwuzla, and took 104 s on one core (``make
-formal-model_dma_write.write``). Yices had not closed the induction step of
-an earlier, smaller set of invariants after 10 minutes, so the task uses
-Bitwuzla. The harness is compiled with ``WRITE_ONLY``, which leaves out the
+formal-model_dma_write.write``). With smtbmc yices, the same task had not
+closed its induction step after 10 minutes, so it runs on Bitwuzla. The harness is compiled with ``WRITE_ONLY``, which leaves out the
 read-side assertions, and ``WRITE_INV``, which includes the helper invariants
 of ``dv/formal/model_dma_write_inv.sv``. Every helper is an assertion of the
 same proof. The environment is that of the harness, and no assumption was

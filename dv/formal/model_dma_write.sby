@@ -9,7 +9,7 @@ mode prove
 depth 1
 
 [engines]
-# yices had not closed the induction step after 10 minutes
+# yices had not closed the induction step after 10 minutes, bitwuzla closes it in under 2
 smtbmc bitwuzla
 
 [script]
