@@ -623,7 +623,7 @@ Unbounded proof of the write side
 ``model_dma_write.write`` proves five write-side properties of the small model
 unbounded: ``write_in_order``, ``write_once``, ``closed_after_writes``,
 ``frames_in_order`` and ``burst_queue_room``. It runs k-induction with k = 1
-on smtbmc bitwuzla, and took 104 s on one core (``make
+on smtbmc bitwuzla, and took 103 s on one core (``make
 formal-model_dma_write.write``). With smtbmc yices, the same task had not
 closed its induction step after 10 minutes, so it runs on Bitwuzla. The harness is compiled with ``WRITE_ONLY``, which leaves out the
 read-side assertions, and ``WRITE_INV``, which includes the helper invariants

@@ -89,8 +89,10 @@
   always_comb begin
     if (rst_n) begin
       inv_close_behind_start : assert (ID_W'(start_id_q - close_id_q) <= ID_W'(FRAMES));
-      inv_send_behind_start : assert (ID_W'(start_id_q - send_id_q) <= ID_W'(start_id_q - close_id_q));
-      inv_take_behind_send : assert (ID_W'(start_id_q - take_id_q) <= ID_W'(start_id_q - send_id_q));
+      inv_send_behind_start : assert (ID_W'(start_id_q - send_id_q) <=
+          ID_W'(start_id_q - close_id_q));
+      inv_take_behind_send : assert (ID_W'(start_id_q - take_id_q) <=
+          ID_W'(start_id_q - send_id_q));
       inv_ends_pending : assert ((ID_W + 1)'(ID_W'(send_id_q - close_id_q)) == ends_pending);
       inv_take_count : assert ((take_id_q == start_id_q) ? (take_count_q == '0) :
           (frame_cut_q[slot(take_id_q)] ? (take_count_q <= frame_final_q[slot(take_id_q)] + 1'b1) :
@@ -242,8 +244,8 @@
           base_beat(build_id) + BEAT_W'(issued(build_id) + build_before)));
       inv_beat_addr : assert (!u_writeback.beat_valid_q || (u_writeback.beat_addr_q ==
           base_beat(build_id) + BEAT_W'(issued(build_id) + build_before + build_beats)));
-      inv_build_sum : assert (SUM_W'(issued(build_id)) + SUM_W'(build_before) + SUM_W'(build_beats) +
-          SUM_W'(u_writeback.beat_valid_q) == SUM_W'(formed(build_id)));
+      inv_build_sum : assert (SUM_W'(issued(build_id)) + SUM_W'(build_before) +
+          SUM_W'(build_beats) + SUM_W'(u_writeback.beat_valid_q) == SUM_W'(formed(build_id)));
       inv_write_next : assert (write_next_q <= formed(write_id_q));
       inv_write_lag : assert (age_of(head_id) <= age_of(write_id_q) + 1'b1);
     end
