@@ -7,7 +7,10 @@ FORMAL_RUNS := writeback.bmc model_dma.short fetch.short fetch.cover fetch.progr
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
 # proofs too long for CI, run by formal-long
-FORMAL_LONG := model_dma.small_bmc
+MODEL_DMA_DEEP := read_in_order read_once read_before_take read_after_cut write_in_order write_once \
+  read_after_write write_after_read closed_after_writes frames_in_order buffer_two_frames \
+  burst_queue_room
+FORMAL_LONG := model_dma.small_bmc $(addprefix model_dma_deep.,$(MODEL_DMA_DEEP))
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
