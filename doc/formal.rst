@@ -154,6 +154,11 @@ Results
      - unbounded
      - undecided at its 300 s limit, no property proved
      - ``formal-known-model_dma.small_pdr`` (known failure)
+   * - ``model_dma_deep``, twelve tasks of one assertion each
+     - abc bmc3
+     - 68 cycles
+     - undecided at its 300 s limit, no failure in 24 to 62 cycles
+     - ``formal-long`` (fails)
 
 The times are wall-clock on one core of a shared machine, from the task's own
 target. The covers reach a read of frame n+1 behind an open fence, a burst
@@ -236,10 +241,11 @@ Fault checks
 ------------
 
 ``make formal-faults`` requires the named task to fail on each fault below.
-Of its 30 faults, 28 made their task fail, in runs of the fault script on
-groups of rows, and ``model_fence_bypass_bounds`` and ``model_stale_cut``
-were not caught within their 1,800 s limits (`Fetch and writeback
-together`_).
+Of its 34 faults, 29 made their task fail, in runs of the fault script on
+groups of rows. ``model_fence_bypass_bounds`` and ``model_stale_cut`` were
+not caught within their 1,800 s limits, and ``model_fence_bypass_deep``,
+``model_start_before_cut_deep`` and ``model_stale_cut_deep`` within their
+300 s limits (`Fetch and writeback together`_).
 Each fault was also applied to a copy of the sources and run in simulation
 with the unit's checker bound and the error limit raised, outside any make
 target: fetch and writeback faults in the ``FETCH_OUTSTANDING`` 8 build of
@@ -583,7 +589,7 @@ closure only with a depth of one more than its clock.
      - 104, 199, 294
      - 295
    * - 8 by 1
-     - small
+     - small, ``model_dma_deep``
      - 27, 47, 67
      - 68
    * - 10 by 1
@@ -615,6 +621,84 @@ the writeback's next AW address lies outside every frame, and at k = 8 on
 the environment never started. No helper assertions have been written, so the
 joint proof of the small model holds only to the depth reached, which is less
 than one frame of the largest size.
+
+``dv/formal/model_dma_deep.sby`` runs the small model with frames of 8 by 1
+only, so that three frames need a depth of 68. The largest frame that these
+tasks try is therefore 8 by 1, and the geometry of a model frame changes only
+in its base. Each of the twelve tasks is named after the one
+assertion it keeps, and the script removes the others before the model is
+written, so the solver sees only the cone of that assertion and of the
+assumptions. The environment keeps its free timing, errors and reset. abc
+bmc3 runs each task with a limit of 300 s (``formal-long``), and none reaches
+the depth of 68, so every task ends undecided and ``formal-long`` fails. The
+table gives the steps checked without a failure when the limit stopped the
+run, and the seconds taken until steps 20, 25 and 30 (counted from 0) were
+checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 18 36
+
+   * - Task
+     - Latches in the cone
+     - Steps checked in 300 s
+     - Seconds to steps 20, 25 and 30
+   * - ``read_in_order``
+     - 1,369
+     - 32
+     - 6, 35, 185
+   * - ``read_once``
+     - 1,357
+     - 31
+     - 19, 65, 230
+   * - ``read_before_take``
+     - 1,055
+     - 28
+     - 8, 97, none
+   * - ``read_after_cut``
+     - 1,055
+     - 36
+     - 2, 9, 59
+   * - ``write_in_order``
+     - 1,383
+     - 29
+     - 3, 100, none
+   * - ``write_once``
+     - 1,393
+     - 27
+     - 4, 103, none
+   * - ``read_after_write``
+     - 1,562
+     - 30
+     - 5, 31, none
+   * - ``write_after_read``
+     - 1,573
+     - 24
+     - 12, none, none
+   * - ``closed_after_writes``
+     - 1,045
+     - 31
+     - 1, 5, 139
+   * - ``frames_in_order``
+     - 1,034
+     - 34
+     - 0, 11, 79
+   * - ``buffer_two_frames``
+     - 1,045
+     - 36
+     - 1, 5, 62
+   * - ``burst_queue_room``
+     - 1,034
+     - 62
+     - 1, 6, 22
+
+Past step 25 the time per step doubles every one or two steps in every task
+but ``burst_queue_room``, which took 2 to 4 s per step from step 30 to 61 and
+then spent its last 180 s on step 62 without finishing it. A step that a task
+did not reach is given as none. In runs outside make on the whole 8 by 1
+model, abc bmc3 checked 26 steps in 300 s, btormc with the properties checked
+as one reached 23 steps in 258 s, bmc3 with CaDiCaL 21 steps in 146 s, and
+bmc3 after scorr 22 steps in 121 s.
 
 Every credit that the engine holds reserves a buffer word and a burst queue
 entry, so the queue cannot overflow. The buffer takes beats of any number of
@@ -680,6 +764,21 @@ open. No run within the depths brings a third frame into the buffer.
        traffic, Ordering rules, rule 12
      - ``small_cut``, not caught, no failure in 41 cycles before the 1,800 s
        limit
+   * - ``model_queue_short_deep``
+     - as ``model_queue_short``
+     - ``model_dma_deep.burst_queue_room``, ``burst_queue_room``, 18
+   * - ``model_fence_bypass_deep``
+     - as ``model_fence_bypass``
+     - ``model_dma_deep.buffer_two_frames``, not caught, no failure in 35
+       steps before the 300 s limit
+   * - ``model_start_before_cut_deep``
+     - as ``model_start_before_cut``
+     - ``model_dma_deep.read_after_cut``, not caught, no failure in 31 steps
+       before the 300 s limit
+   * - ``model_stale_cut_deep``
+     - as ``model_stale_cut``
+     - ``model_dma_deep.read_after_cut``, not caught, no failure in 39 steps
+       before the 300 s limit
 
 ``test-dma`` fails on each of the seven distinct faults of the full model. The
 faults of the small tasks were not run in simulation. Both bounds of the
@@ -693,7 +792,11 @@ within a minute. A counterexample to ``buffer_two_frames`` needs three frames
 read and passed on, and the fence fault found none within the 36 cycles that
 ``small_bounds`` reached in 30 minutes, so no fault yet shows that the proof
 would catch a third frame. ``model_stale_cut`` needs two cut frames before the
-third reads, and no failure came within the 41 cycles reached. A fault whose
+third reads, and no failure came within the 41 cycles reached. The tasks of
+``model_dma_deep`` reached fewer steps with these faults in their 300 s limits
+than ``small_bounds`` and ``small_cut`` in 1,800 s, so they catch neither.
+``model_start_before_cut_deep`` was not caught either, in 31 steps, although
+``small_cut`` fails on the same fault at step 29. A fault whose
 credits ignore the burst queue was not caught by ``small_bounds`` in 37 cycles
 within 1,800 s. By a count of the bursts that two overlapping frames can form,
 the fence leaves at most four of them waiting for AW in the small model, as
