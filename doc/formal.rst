@@ -697,10 +697,10 @@ and about every five in ``write_in_order``. ``burst_queue_room`` took 2 to
 4 s per step from step 30 to 61 and then spent its last 180 s on step 62
 without finishing it. A step that a task did not reach is given as none.
 
-Other engines did no better in runs outside make. On the whole 8 by 1 model,
-abc bmc3 checked 26 steps in 300 s, btormc with the properties checked as one
-reached 23 steps in 258 s, bmc3 with CaDiCaL 21 steps in 146 s, and bmc3
-after scorr 22 steps in 121 s. On ``read_after_cut`` alone, smtbmc yices
+No other engine came near 68 steps in runs outside make. On the whole 8 by 1
+model, abc bmc3 checked 26 steps in 300 s, btormc with the properties checked
+as one reached 23 steps in 258 s, bmc3 with CaDiCaL 21 steps in 146 s, and
+bmc3 after scorr 22 steps in 121 s. On ``read_after_cut`` alone, smtbmc yices
 checked 37 steps and btormc 28 in 300 s, against 36 for bmc3. On
 ``burst_queue_room`` alone, smtbmc yices checked 40 steps and smtbmc bitwuzla
 41 in 300 s. bmc3 with an 840 s limit checked 62 steps of that task in 48 s
