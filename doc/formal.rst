@@ -10,9 +10,10 @@ own (counters, queues, expected addresses) derived from the specification,
 not from the RTL.
 
 ``make formal`` runs the tasks under `Results`_ and fails on any failed,
-undecided or unreached result. Its two known failures, ``model_dma.pdr`` and
-``model_dma.small_pdr``, fail the target when they pass or end other than as
-listed. ``make formal-long`` runs ``model_dma.small_bmc``, which is limited to
+undecided or unreached result. ``make formal-known`` runs the two known
+failures, ``model_dma.pdr`` and ``model_dma.small_pdr``, outside CI, because
+each spends its whole 300 s limit, and fails when either passes or ends other
+than as listed. ``make formal-long`` runs ``model_dma.small_bmc``, which is limited to
 an hour, and the twelve tasks of ``model_dma_deep``, and lies outside CI. ``make formal-faults`` plants each fault of
 ``dv/formal/faults.txt`` in a copy of its unit and requires the named task to
 fail.

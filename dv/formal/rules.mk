@@ -28,7 +28,8 @@ FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 .PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) \
   $(FORMAL_WRITE_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_KNOWN_TARGETS)
 
-formal: formal-known $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS)
+# the known failures each spend their whole time limit, so they run apart from the CI set
+formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS)
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
