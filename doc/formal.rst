@@ -1206,8 +1206,10 @@ therefore equivalent under the engine's credit and framing rules.
 ``make mutant-equiv-m22-bounded``, outside CI, runs a bounded miter of the
 two copies with bits 0 and 256 standing for the data path, to 11 cycles
 (task miter), and a control without the ``eof`` part of the framing rule
-that must fail (task control). It has not been run on the present harness,
-so no result is given.
+that must fail (task control). In its one run the control failed as
+required, on ``line_same`` at step 8, and the miter found no difference in
+steps 0 to 9 but had not finished step 10 after 60 minutes, when it was
+stopped, so the target does not pass.
 
 Limits
 ------
