@@ -379,7 +379,7 @@ module model_dma_read_fv
   always_comb begin
     if (u_dma.rst_n) begin
       owed_frame : assert (!u_dma.owed_q || ((u_dma.owed_id_q != start_id) &&
-          (3'(start_id - u_dma.owed_id_q) <= 3'(start_id - read_id))));
+          (3'(start_id - u_dma.owed_id_q) >= 3'(start_id - read_id))));
       owed_write : assert (u_dma.owed_q || !u_dma.owed_aw_q);
       owed_ahead : assert (!u_dma.owed_aw_q || (u_dma.owed_ahead_q < u_dma.writes_q));
     end
