@@ -445,4 +445,70 @@ module model_dma_fence_fv
     end
   end
 
+  // sequence numbers and tags of the frames, from the engine to the fence
+  function automatic logic [FRAME_SEQ_W-1:0] seq_of(logic [ID_W-1:0] id);
+    return u_read.u_dma.frame_seq_q[slot(id)];
+  endfunction
+
+  logic [ID_W-1:0] bq_id[INV_BQ_DEPTH];
+  logic [ID_W-1:0] fence_id;
+  logic stage_busy;
+
+  always_comb begin
+    bq_id[0] = u_read.u_dma.close_id_q + ID_W'(u_read.u_dma.u_writeback.close_pending_q);
+    for (int place = 1; place < INV_BQ_DEPTH; place++) begin
+      bq_id[place] = bq_id[place-1] + ID_W'(bq_entry[place-1].frame_end);
+    end
+  end
+
+  assign fence_id = u_read.u_dma.close_id_q - ID_W'(u_read.u_dma.u_writeback.fence_closed_q);
+  assign stage_busy = u_read.u_dma.u_writeback.beat_valid_q ||
+      u_read.u_dma.u_writeback.beat_end_only_q || u_read.u_dma.u_writeback.build_open_q;
+
+  for (genvar place = 0; place < WB_AWQ_DEPTH; place++) begin : g_awq_seq
+    always_comb begin
+      if (u_read.u_dma.rst_n && awq_live[place]) begin
+        awq_seq : assert ((awq_entry[place].seq == seq_of(awq_id[place])) &&
+            (awq_entry[place].tag == !awq_id[place][0]));
+      end
+    end
+  end
+
+  for (genvar place = 0; place < INV_BQ_DEPTH; place++) begin : g_bq_seq
+    always_comb begin
+      if (u_read.u_dma.rst_n && bq_live[place]) begin
+        bq_seq : assert ((bq_entry[place].seq == seq_of(bq_id[place])) &&
+            (bq_entry[place].tag == !bq_id[place][0]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (u_read.u_dma.rst_n) begin
+      intake_seq : assert ((u_read.u_dma.send_count_q == '0) ||
+          ((u_read.u_dma.u_writeback.frame_seq_q == seq_of(u_read.u_dma.send_id_q)) &&
+           (u_read.u_dma.u_writeback.frame_tag_q == !u_read.u_dma.send_id_q[0])));
+      stage_seq : assert (!stage_busy ||
+          ((u_read.u_dma.u_writeback.beat_seq_q == seq_of(build_id)) &&
+           (u_read.u_dma.u_writeback.beat_tag_q == !build_id[0])));
+      fence_seq : assert (!u_read.u_dma.u_writeback.fence_valid_q ||
+          ((u_read.u_dma.u_writeback.fence_tag_q == !fence_id[0]) &&
+           ((ID_W'(u_read.u_dma.start_id_q - fence_id) > ID_W'(FRAMES)) ||
+            (u_read.u_dma.u_writeback.fence_seq_q == seq_of(fence_id)))));
+      fence_reset : assert (u_read.u_dma.u_writeback.fence_valid_q ||
+          (u_read.u_dma.u_writeback.fence_closed_q && !u_read.u_dma.u_writeback.fence_open_q &&
+           !u_read.u_dma.u_writeback.close_pending_q &&
+           (u_read.u_dma.u_writeback.reported_q == '0) && (u_read.u_dma.u_writeback.target_q == '0)));
+      walker_range : assert ((u_read.u_dma.u_writeback.reported_q <= u_read.u_dma.u_writeback.target_q) &&
+          (u_read.u_dma.u_writeback.target_q <= COORD_W'(MAX_LINES)));
+      fetch_seq : assert (!u_read.u_dma.u_fetch.had_frame_q ||
+          (u_read.u_dma.u_fetch.frame_seq_q == seq_of(fetch_id)));
+      prev_seq : assert (!u_read.u_dma.u_fetch.prev_valid_q ||
+          ((u_read.u_dma.u_fetch.prev_seq_q == seq_of(fetch_id - 1'b1)) &&
+           (seq_of(fetch_id) == u_read.u_dma.u_fetch.prev_seq_q + 1'b1)));
+      held_seq : assert (!u_read.u_dma.u_fetch.start_held_q ||
+          (u_read.u_dma.u_fetch.start_seq_q == seq_of(u_read.u_dma.start_id_q - 1'b1)));
+    end
+  end
+
 endmodule
