@@ -732,18 +732,77 @@ the fetch holds a start that it has not taken.
        records that the harness has seen requested and the engine has not
        taken.
 
-``read_after_write`` is not proved. Task ``fence`` of the same file, which
-has no target, fails its induction step at once. The helpers in its
-``FENCE_INV`` block state that a debt belongs to a frame that has read. The
-last induction trace, at depth 20, fails on ``owed_write`` and
-``owed_ahead``. An AW burst covers the watched beat while no read owes it,
-which is the state that ``write_after_read`` excludes, and a B response
-comes while the harness counts no write burst without one, so the count of
-bursts ahead of the watched write wraps below zero. The fence also rests on
-the writeback's response state and on ``closed_after_writes``, because a
-frame of another geometry waits for the one before it to close. The fence therefore needs the
-write-side helpers first, and ``read_after_write`` and every write-side
-property of the small model hold only to the depths reached above.
+``read_after_write`` is not proved. Task ``fence`` of the same file has no
+target. Its top module ``model_dma_fence_fv``, in
+``dv/formal/model_dma_fence_inv.sv``, instantiates ``model_dma_read_fv`` with
+the ``FENCE_INV`` block and adds two groups of helper assertions. The first
+group (the ``inv_`` assertions) relates the harness's frame, send and AW
+pointers to the writeback's credits, beat stage, burst builder and queues.
+The second group ties the harness's debt on the watched beat, and the
+sequence numbers, to the frames, the fetch and the writeback's response side. The task keeps every property of the
+model except ``buffer_two_frames``, because no helper covers the W side, and
+every helper is an assertion of the same task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Helper assertions
+     - Invariant
+   * - ``owed_frame``
+     - A debt belongs to a started frame that is the read frame or older.
+   * - ``owed_write``, ``owed_ahead``, ``writes_queued``
+     - Only a debt can have its AW burst sent. The harness's and the
+       writeback's counts of write bursts without a B response equal the
+       write bursts in the response queue, and more bursts are counted than
+       lie ahead of the watched write.
+   * - ``owed_by_reader``
+     - Every frame from the write frame to the read frame that has read the
+       watched beat and not yet sent its AW owes it. A frame older than the
+       read frame has read all beats that it passes on.
+   * - ``owed_inside``, ``owed_read``
+     - The frame of a debt is not closed and holds the watched beat. Its AW
+       has been sent exactly when the write pointer lies past the beat, and
+       a debt of the read frame lies below its next beat.
+   * - ``read_unstarted``, ``read_covers_taken``, ``read_extra_beyond``
+     - The read frame has read a burst unless it is the frame before the
+       oldest open one. The engine has taken no record of it beyond its next
+       beat, and a burst left over after its cut lies past the beats that
+       the frame passes on.
+   * - ``unfenced_closed``
+     - A fetch that reads without the fence follows only closed frames.
+   * - ``awq_seq``, ``bq_seq``, ``intake_seq``, ``stage_seq``,
+       ``fence_seq``
+     - Every queued burst and response, the intake, the beat stage and the
+       fence carry the sequence number of their frame in the ring. The tag of
+       a frame is the inverse of the low bit of its start number.
+   * - ``fetch_seq``, ``prev_seq``, ``held_seq``
+     - The fetch's sequence registers equal the ring's entries of the frame
+       that it took last, of the frame before, which it follows by one while
+       it uses the fence, and of the start that it holds.
+   * - ``fence_reset``, ``walker_range``
+     - Before the first response the fence is closed and counts no line. The
+       reported line never passes the walker's target, and the target never
+       passes the frame height.
+
+``owed_frame`` used to require the reverse order, which let an induction
+trace hold a debt of a frame newer than the read frame.
+
+The helpers hold in the base case, a bounded run of 20 steps from reset. The
+induction step of ``fence`` at depth 20 (smtbmc yices, run with ``sby
+dv/formal/model_dma_read.sby fence`` outside make) fails after 102 s on
+``walker_range``, from a state in which the response queue's head carries a
+line count of 2,050, because no helper yet bounds the line counts of the
+queued bursts. Without ``fence_reset`` and ``walker_range`` it failed after
+33 s on ``read_after_write`` itself, from a state in which an AR that covers
+the watched beat was already waiting at the start of the trace while an
+older frame owed the beat. No property of the task therefore counts as
+proved. The helpers still missing bound the line counts along the burst
+chain, state the fence's frame and acknowledged lines against the B
+responses of the watched write, and state that an AR that waits, and the
+burst that the sequencer plans, cover no beat that an older frame owes.
+``read_after_write`` and every write-side property of the small model
+therefore hold only to the depths reached above.
 
 Every credit that the engine holds reserves a buffer word and a burst queue
 entry, so the queue cannot overflow. The buffer takes beats of any number of
