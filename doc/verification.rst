@@ -160,7 +160,12 @@ Testbenches
        Outside CI
    * - ``top-seeds``
      - every ``top_*`` case from start seeds 1 to 24 (``TOP_SEEDS``), which
-       redraw the start state and the memory and output timing. Outside CI
+       redraw the start state and the memory and output timing. Outside CI.
+       On this RTL it has run seeds 1 to 5 in full and the first 83 of the
+       100 cases of seed 6 in name order, up to ``top_seq_alias_255`` (about
+       5,500 CPU seconds for seeds 4 to 6). Every case passed except
+       ``top_blank_min_64x32``, which failed on every seed for its known
+       reason with the figures given below
    * - ``test-mask-model``
      - the mask model's morphology and class rule against SciPy on 56 random
        inputs of seven sizes, its shadow classes against the NumPy reference
