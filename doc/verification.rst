@@ -160,7 +160,8 @@ Testbenches
        Outside CI
    * - ``top-seeds``
      - every ``top_*`` case from start seeds 1 to 24 (``TOP_SEEDS``), which
-       redraw the start state and the memory and output timing. Outside CI.
+       redraw the start state and every random draw of the case, such as
+       memory and output timing where the case draws them. Outside CI.
        On this RTL it has run seeds 1 to 5 in full and the first 83 of the
        100 cases of seed 6 in name order, up to ``top_seq_alias_255`` (about
        5,500 CPU seconds for seeds 4 to 6). Every case passed except
