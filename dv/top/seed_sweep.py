@@ -49,8 +49,10 @@ def run_one(opts, case, seed):
     ok = status == 0 and text.rstrip().endswith("PASS")
     first = ""
     if not ok:
-        errors = [line.strip() for line in text.splitlines()[1:]
-                  if "error" in line.lower() or "FAIL" in line]
+        # the harness's own error lines first, then any line that mentions an error
+        lines = [line.strip() for line in text.splitlines()[1:]]
+        errors = [line for line in lines if line.startswith(("ERROR", "FAIL"))]
+        errors += [line for line in lines if "error" in line.lower() or "FAIL" in line]
         first = errors[0] if errors else f"exit status {status}, no error line"
         if status == -1:
             first = f"timeout after {opts.timeout} s"
