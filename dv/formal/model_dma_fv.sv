@@ -759,6 +759,9 @@ module model_dma_fv
 `ifdef WRITE_INV
 `include "model_dma_write_inv.sv"
 `endif
+`ifdef BUFFER_INV
+`include "model_dma_wbuf_inv.sv"
+`endif
 
   logic unused;
   assign unused = ^{fetch_rec, line_valid, line_done, write_error, wdata, wstrb, arid, arsize,
