@@ -892,6 +892,62 @@ started, with its write already counted, while frame 6 issues a write over
 the beat. No invariant yet relates the debt registers (``owed_q``,
 ``owed_id_q``, ``owed_aw_q``) to the reads of each frame.
 
+Task ``model_dma_write.buffer`` keeps ``buffer_two_frames`` as well and adds
+the helper assertions of ``dv/formal/model_dma_wbuf_inv.sv``, compiled with
+``BUFFER_INV``. They relate the harness's W pointer (``wout_id_q``,
+``wout_next_q``) to the writeback's W side, listed in the table below. The
+task has no make target, because its induction step fails within 10 s (smtbmc
+bitwuzla, k = 1, run with ``sby -f dv/formal/model_dma_write.sby buffer``
+outside make). It fails on ``buffer_two_frames`` from a state in which frame 0
+still has one beat to send on W, frames 1 and 2 have been passed on, and frame
+2 passes its cut marker. The writeback has taken no B response yet and the
+fetch holds no previous frame to wait on (``prev_valid_q`` is low), so no
+helper of the write side stops frame 2 from having read before the fence
+allowed it. The bound therefore rests on the fence, and the helpers still
+missing are those that tie the fetch's fence registers and the writeback's
+response side to the frames.
+
+The new helpers are not proved either. Task ``model_dma_write.wside`` adds
+them to ``write``, without ``buffer_two_frames``, and its induction step fails
+within 15 s on ``inv_bq_beats`` and ``inv_wout_next`` from a state in which
+the last W beat of frame 0 and the first of frame 2 leave on consecutive
+clocks, with frame 1 a cut frame of no beats between them. The harness then
+counts the beat of frame 2 to frame 1, which never completes. By the fetch's
+fence logic, frame 2 reads only once the fence has passed frame 1, which
+happens after every response of frame 0, so the state should not be reachable,
+but no helper states it. The helpers are therefore left out of ``write``. They
+hold in the base case, and a bounded run of ``buffer`` from reset found no
+failure of them or of ``buffer_two_frames`` in 24 steps (smtbmc bitwuzla, 65
+s, run outside make from a copy of the task in bounded mode).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Invariant
+     - States
+   * - ``inv_wq_pointers``, ``inv_wout_pointers``, ``inv_wout_room``,
+       ``inv_read_beat``
+     - the W queue and the W output FIFO keep their pointers within their
+       depth, the FIFO has room for the beat being read, and the buffer's
+       beat count lies within the head burst
+   * - ``inv_writes_split``, ``inv_bq_bursts``
+     - the write bursts without a B response are as many as the bursts in
+       the response queue, and split into those in the W queue, those whose
+       last beat waits in the W output path and those whose last beat the
+       memory holds
+   * - ``inv_stage_tail``
+     - the beats in the W output path behind the last ``wlast`` belong to the
+       head of the W queue
+   * - ``inv_wout_window``, ``inv_wout_next``, ``inv_w_gap``
+     - the W pointer lies behind the AW pointer, within its frame, and the
+       beats between them equal the beats still in the W queue and the W
+       output path
+   * - ``inv_bq_marker``, ``inv_bq_beats``, ``inv_close_written``
+     - a queued response of a frame end leaves exactly the beats that the W
+       pointer needs to reach the end of that frame, and a frame being closed
+       has sent all its beats
+
 Four rows of ``dv/formal/faults.txt`` plant faults of the write side in this
 task, and each made it fail. Because the base case has a depth of one, each
 fails at its induction step rather than by a trace from reset, which the fault
