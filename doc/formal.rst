@@ -916,9 +916,10 @@ counts the beat of frame 2 to frame 1, which never completes. By the fetch's
 fence logic, frame 2 reads only once the fence has passed frame 1, which
 happens after every response of frame 0, so the state should not be reachable,
 but no helper states it. The helpers are therefore left out of ``write``. They
-hold in the base case, and a bounded run of ``buffer`` from reset found no
-failure of them or of ``buffer_two_frames`` in 24 steps (smtbmc bitwuzla, 65
-s, run outside make from a copy of the task in bounded mode).
+hold in the base case. Bounded runs of ``buffer`` from reset, from a copy of
+the task in bounded mode run outside make (smtbmc bitwuzla, one core), found
+no failure of them or of ``buffer_two_frames`` in 24 steps (65 s), and in 34
+steps (steps 0 to 33, 1,279 s) before that run was stopped.
 
 .. list-table::
    :header-rows: 1
