@@ -397,6 +397,16 @@ module model_dma_fence_fv
     end
   end
 
+  // an AR that waits has passed the fence, so it reads no owed beat
+  always_comb begin
+    if (u_read.u_dma.rst_n && u_read.u_dma.arvalid) begin
+      ar_waiting_clear : assert (!u_read.u_dma.owed_q ||
+          (watch_beat < u_read.u_dma.araddr[MODEL_ADDR_W-1:6]) ||
+          ({1'b0, watch_beat} > {1'b0, u_read.u_dma.araddr[MODEL_ADDR_W-1:6]} +
+           (BEAT_W + 1)'(u_read.u_dma.arlen)));
+    end
+  end
+
   // the engine takes only records of beats that its frame has read
   logic [CNT_W-1:0] read_taken;
 
@@ -477,6 +487,10 @@ module model_dma_fence_fv
   for (genvar place = 0; place < INV_BQ_DEPTH; place++) begin : g_bq_seq
     always_comb begin
       if (u_read.u_dma.rst_n && bq_live[place]) begin
+        bq_frame : assert (bq_entry[place].frame_end ?
+            (age_of(bq_id[place]) < age_of(u_read.u_dma.send_id_q)) :
+            ((age_of(bq_id[place]) < age_of(u_read.u_dma.send_id_q)) ||
+             ((bq_id[place] == u_read.u_dma.send_id_q) && (u_read.u_dma.send_count_q != '0))));
         bq_seq : assert ((bq_entry[place].seq == seq_of(bq_id[place])) &&
             (bq_entry[place].tag == !bq_id[place][0]));
       end
@@ -488,6 +502,9 @@ module model_dma_fence_fv
       intake_seq : assert ((u_read.u_dma.send_count_q == '0) ||
           ((u_read.u_dma.u_writeback.frame_seq_q == seq_of(u_read.u_dma.send_id_q)) &&
            (u_read.u_dma.u_writeback.frame_tag_q == !u_read.u_dma.send_id_q[0])));
+      intake_open : assert (u_read.u_dma.u_writeback.frame_open_q == (u_read.u_dma.send_count_q != '0));
+      intake_idle : assert ((u_read.u_dma.send_count_q != '0) ||
+          (u_read.u_dma.u_writeback.frame_tag_q == u_read.u_dma.send_id_q[0]));
       stage_seq : assert (!stage_busy ||
           ((u_read.u_dma.u_writeback.beat_seq_q == seq_of(build_id)) &&
            (u_read.u_dma.u_writeback.beat_tag_q == !build_id[0])));
@@ -495,6 +512,10 @@ module model_dma_fence_fv
           ((u_read.u_dma.u_writeback.fence_tag_q == !fence_id[0]) &&
            ((ID_W'(u_read.u_dma.start_id_q - fence_id) > ID_W'(FRAMES)) ||
             (u_read.u_dma.u_writeback.fence_seq_q == seq_of(fence_id)))));
+      fence_flags : assert (u_read.u_dma.u_writeback.fence_open_q != u_read.u_dma.u_writeback.fence_closed_q);
+      fence_frame_sent : assert (u_read.u_dma.u_writeback.fence_closed_q ||
+          ((u_read.u_dma.close_id_q != u_read.u_dma.start_id_q) &&
+           ((u_read.u_dma.close_id_q != u_read.u_dma.send_id_q) || (u_read.u_dma.send_count_q != '0))));
       fence_reset : assert (u_read.u_dma.u_writeback.fence_valid_q ||
           (u_read.u_dma.u_writeback.fence_closed_q && !u_read.u_dma.u_writeback.fence_open_q &&
            !u_read.u_dma.u_writeback.close_pending_q &&
@@ -506,8 +527,51 @@ module model_dma_fence_fv
       prev_seq : assert (!u_read.u_dma.u_fetch.prev_valid_q ||
           ((u_read.u_dma.u_fetch.prev_seq_q == seq_of(fetch_id - 1'b1)) &&
            (seq_of(fetch_id) == u_read.u_dma.u_fetch.prev_seq_q + 1'b1)));
+      start_seq_next : assert (!u_read.u_dma.fc_model_seen_q || u_read.u_dma.fc_after_bypass_q ||
+          (u_read.u_dma.fc_seq_q == seq_of(u_read.u_dma.start_id_q - 1'b1) + 1'b1));
+      start_unseen : assert (u_read.u_dma.fc_model_seen_q ||
+          (u_read.u_dma.start_id_q == u_read.u_dma.close_id_q));
       held_seq : assert (!u_read.u_dma.u_fetch.start_held_q ||
           (u_read.u_dma.u_fetch.start_seq_q == seq_of(u_read.u_dma.start_id_q - 1'b1)));
+    end
+  end
+
+  // line counts from the record position to the walker
+  logic [COORD_W-1:0] send_lines;
+
+  assign send_lines = frame_lines_q[slot(u_read.u_dma.send_id_q)];
+
+  always_comb begin
+    if (u_read.u_dma.rst_n) begin
+      send_origin : assert ((u_read.u_dma.send_count_q != '0) ||
+          ((u_read.u_dma.send_x_q == '0) && (u_read.u_dma.send_y_q == '0)));
+      send_position : assert ((u_read.u_dma.send_id_q == u_read.u_dma.start_id_q) ||
+          ((u_read.u_dma.send_x_q < COORD_W'(u_read.u_dma.frame_pairs_q[slot(u_read.u_dma.send_id_q)])) &&
+           (u_read.u_dma.send_y_q <= send_lines) &&
+           (16'(u_read.u_dma.send_y_q) * 16'(u_read.u_dma.frame_pairs_q[slot(u_read.u_dma.send_id_q)]) +
+            16'(u_read.u_dma.send_x_q) == 16'(u_read.u_dma.send_count_q))));
+      half_lines : assert (!u_read.u_dma.u_writeback.half_valid_q ||
+          (u_read.u_dma.u_writeback.half_lines_q <= COORD_W'(MAX_LINES)));
+      beat_lines : assert (!u_read.u_dma.u_writeback.beat_valid_q ||
+          (u_read.u_dma.u_writeback.beat_lines_q <= COORD_W'(MAX_LINES)));
+      build_lines : assert (!u_read.u_dma.u_writeback.build_open_q ||
+          (u_read.u_dma.u_writeback.build_lines_q <= COORD_W'(MAX_LINES)));
+    end
+  end
+
+  for (genvar place = 0; place < WB_AWQ_DEPTH; place++) begin : g_awq_lines
+    always_comb begin
+      if (u_read.u_dma.rst_n && awq_live[place]) begin
+        awq_lines : assert (awq_entry[place].marker || (awq_entry[place].lines <= COORD_W'(MAX_LINES)));
+      end
+    end
+  end
+
+  for (genvar place = 0; place < INV_BQ_DEPTH; place++) begin : g_bq_lines
+    always_comb begin
+      if (u_read.u_dma.rst_n && bq_live[place]) begin
+        bq_lines : assert (bq_entry[place].marker || (bq_entry[place].lines <= COORD_W'(MAX_LINES)));
+      end
     end
   end
 
