@@ -392,6 +392,9 @@ module model_dma_fence_fv
           ({1'b0, watch_beat} < {1'b0, base_beat(owed_id)} +
            (BEAT_W + 1)'((u_read.u_dma.frame_total_q[slot(owed_id)] + 1'b1) >> 1)) &&
           (u_read.u_dma.owed_aw_q == owed_written));
+      owed_sent : assert (u_read.u_dma.owed_aw_q ||
+          (age_of(owed_id) >= age_of(u_read.u_dma.send_id_q)) ||
+          ({1'b0, watch_beat} < {1'b0, base_beat(owed_id)} + (BEAT_W + 1)'(total_beats(owed_id))));
       owed_read : assert (u_read.u_dma.owed_aw_q || (owed_id != fence_read_id) ||
           u_read.u_dma.read_watch_below);
     end
