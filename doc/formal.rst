@@ -772,10 +772,11 @@ every helper is an assertion of the same task.
      - Every frame from the write frame to the read frame that has read the
        watched beat and not yet sent its AW owes it. A frame older than the
        read frame has read all beats that it passes on.
-   * - ``owed_inside``, ``owed_read``
+   * - ``owed_inside``, ``owed_read``, ``owed_sent``
      - The frame of a debt is not closed and holds the watched beat. Its AW
        has been sent exactly when the write pointer lies past the beat, and
-       a debt of the read frame lies below its next beat.
+       a debt of the read frame lies below its next beat. A frame that has
+       passed all its records on owes only a beat that it passed on.
    * - ``read_unstarted``, ``read_covers_taken``, ``read_extra_beyond``
      - The read frame has read a burst unless it is the frame before the
        oldest open one. The engine has taken no record of it beyond its next
@@ -796,21 +797,43 @@ every helper is an assertion of the same task.
      - Before the first response the fence is closed and counts no line. The
        reported line never passes the walker's target, and the target never
        passes the frame height.
+   * - ``fence_flags``, ``fence_frame_sent``
+     - The fence's open flag is the inverse of its closed flag. An open fence
+       shows the oldest open frame, which has passed records on.
+   * - ``send_origin``, ``send_position``
+     - The harness's pair and line of the next record lie inside the send
+       frame and count its records sent, and both are zero before its first
+       record.
+   * - ``half_lines``, ``beat_lines``, ``build_lines``, ``awq_lines``,
+       ``bq_lines``
+     - The line counts held by the half beat, the beat stage, the burst
+       builder, the queued bursts and the queued responses never pass
+       ``MAX_LINES``.
+   * - ``start_seq_next``, ``start_unseen``
+     - Unless a bypass run came between, the next start carries the sequence
+       number of the last started frame plus one. No frame is open before
+       the first model frame.
+   * - ``intake_open``, ``intake_idle``, ``bq_frame``
+     - The writeback has a frame open exactly while the harness has passed
+       records of it on, and between frames it holds the tag of the frame
+       before. Every queued response belongs to a frame that has passed
+       records on, and a frame end to a frame older than the send frame.
+   * - ``ar_waiting_clear``
+     - An AR that waits covers no beat that is owed.
 
 The helpers hold in the base case, a bounded run of 20 steps from reset. The
 induction step of ``fence`` at depth 20 (smtbmc yices, run with ``sby
-dv/formal/model_dma_read.sby fence`` outside make) fails after 102 s on
-``walker_range``, from a state in which the response queue's head carries a
-line count of 2,050, because no helper yet bounds the line counts of the
-queued bursts. Without ``fence_reset`` and ``walker_range`` it failed after
-33 s on ``read_after_write`` itself, from a state in which an AR that covers
-the watched beat was already waiting at the start of the trace while an
-older frame owed the beat. No property of the task therefore counts as
-proved. The helpers still missing bound the line counts along the burst
-chain, state the fence's frame and acknowledged lines against the B
-responses of the watched write, and state that an AR that waits, and the
-burst that the sequencer plans, cover no beat that an older frame owes.
-``read_after_write`` therefore holds only to the depths reached above.
+dv/formal/model_dma_read.sby fence`` outside make) fails after 582 s on
+``owed_inside``. It starts from a state in which a cut frame has passed its
+marker on while it still owes a beat beyond the records that it passed on,
+so the debt outlives the frame's close. ``owed_sent`` is written to rule
+that state out. No property of the task therefore counts as proved. The
+helpers still missing state the fence's acknowledged lines against the B
+responses of the watched write, and state that the burst that the sequencer
+plans covers no beat that an older frame owes. ``ar_waiting_clear`` states
+this for an AR that already waits, but no helper yet carries it back to the
+fence gate. ``read_after_write`` therefore holds only to the depths reached
+above.
 
 Unbounded proof of the write side
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
