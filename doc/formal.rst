@@ -823,16 +823,16 @@ every helper is an assertion of the same task.
 
 The helpers hold in the base case, a bounded run of 20 steps from reset. The
 induction step of ``fence`` at depth 20 (smtbmc yices, run with ``sby
-dv/formal/model_dma_read.sby fence`` outside make) fails after 582 s on
-``owed_inside``. It starts from a state in which a cut frame has passed its
-marker on while it still owes a beat beyond the records that it passed on,
-so the debt outlives the frame's close. ``owed_sent`` is written to rule
-that state out. No property of the task therefore counts as proved. The
-helpers still missing state the fence's acknowledged lines against the B
-responses of the watched write, and state that the burst that the sequencer
-plans covers no beat that an older frame owes. ``ar_waiting_clear`` states
-this for an AR that already waits, but no helper yet carries it back to the
-fence gate. ``read_after_write`` therefore holds only to the depths reached
+dv/formal/model_dma_read.sby fence`` outside make) fails after 490 s on
+``ar_waiting_clear``. It starts from a state in which the fence shows the
+oldest open frame with both of its lines reported, while that frame still
+owes the watched beat and has not sent its AW, so the fetch's gate lets a
+burst of the next frame over the beat pass. No property of the task
+therefore counts as proved. The helpers still missing state the fence's
+reported lines against the B responses of the watched write, so that a line
+that holds an owed beat is never reported, and carry ``ar_waiting_clear``
+back to the burst that the sequencer plans at the fence gate.
+``read_after_write`` therefore holds only to the depths reached
 above.
 
 Unbounded proof of the write side
