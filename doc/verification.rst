@@ -162,9 +162,8 @@ Testbenches
      - every ``top_*`` case from start seeds 1 to 24 (``TOP_SEEDS``), which
        redraw the start state and every random draw of the case, such as
        memory and output timing where the case draws them. Outside CI.
-       On this RTL it has run seeds 1 to 5 in full and the first 83 of the
-       100 cases of seed 6 in name order, up to ``top_seq_alias_255`` (about
-       5,500 CPU seconds for seeds 4 to 6). Every case passed except
+       On this RTL it has run seeds 1 to 9 in full, about 2,030 CPU seconds
+       a seed. Every case passed except
        ``top_blank_min_64x32``, which failed on every seed for its known
        reason with the figures given below
    * - ``test-mask-model``
