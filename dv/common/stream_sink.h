@@ -43,6 +43,27 @@ class StreamSink {
   // probability of tready low in a cycle, in percent
   void set_stall(unsigned percent) { stall_percent_ = percent; }
 
+  // tready low in the clocks where (clock + phase) % period < low
+  void set_pattern(uint32_t period, uint32_t low, uint32_t phase) {
+    period_ = period;
+    low_ = low;
+    phase_ = phase;
+  }
+
+  // Single-clock deassertions aimed at beats: tready is lowered in the first
+  // clock in which such a beat is valid, and the beat is taken in the next
+  // clock unless the other patterns hold tready low there.
+  enum Pulse : unsigned {
+    kPulseLineFirst = 1,
+    kPulseLineLast = 2,
+    kPulseFrameFirst = 4,
+    kPulseFrameLast = 8
+  };
+  unsigned pulse_at = 0;
+  // lines of a frame, for the frame's last beat
+  uint32_t frame_lines = 0;
+  uint64_t pulses[4] = {};
+
   // called for every beat taken; the harness checks it against the model
   std::function<void(const StreamBeat&)> on_beat;
 
@@ -54,6 +75,22 @@ class StreamSink {
   void before_edge() {
     cycle++;
     bool valid = *port_.tvalid != 0;
+    if (valid && pulse_at && !pulsed_ && *port_.tready) {
+      bool last = *port_.tlast != 0;
+      bool hit[4] = {!in_line_, last, *port_.tuser != 0,
+                     last && frame_lines != 0 && frame_line_ + 1 == frame_lines};
+      bool any = false;
+      for (int kind = 0; kind < 4; kind++) {
+        if ((pulse_at >> kind & 1u) && hit[kind]) {
+          pulses[kind]++;
+          any = true;
+        }
+      }
+      if (any) {
+        *port_.tready = 0;
+        pulsed_ = true;
+      }
+    }
     if (in_line_ && *port_.tready) lines.back().ready_clocks++;
 
     // a beat once offered must stay until taken
@@ -77,6 +114,9 @@ class StreamSink {
     beat.last = *port_.tlast != 0;
     beat.cycle = cycle;
     beats++;
+    pulsed_ = false;
+    if (beat.user) frame_line_ = 0;
+    if (beat.last) frame_line_++;
     if (!in_line_) {
       lines.push_back(LineRate());
       lines.back().first = cycle;
@@ -90,6 +130,8 @@ class StreamSink {
 
   void after_edge() {
     bool ready = stall_percent_ == 0 || (rng_() % 100) >= stall_percent_;
+    if (period_ && (clock_ + phase_) % period_ < low_) ready = false;
+    clock_++;
     *port_.tready = ready && !blocked;
   }
 
@@ -99,6 +141,8 @@ class StreamSink {
   // a reset drops a beat that was offered and not taken
   void reset() {
     held_ = false;
+    pulsed_ = false;
+    frame_line_ = 0;
     if (in_line_) lines.back().interrupted = true;
     in_line_ = false;
   }
@@ -112,6 +156,12 @@ class StreamSink {
   bool held_user_ = false;
   bool held_last_ = false;
   bool in_line_ = false;
+  uint32_t period_ = 0;
+  uint32_t low_ = 0;
+  uint32_t phase_ = 0;
+  uint64_t clock_ = 0;
+  bool pulsed_ = false;
+  uint32_t frame_line_ = 0;
 };
 
 }  // namespace egb

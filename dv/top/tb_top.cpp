@@ -183,6 +183,7 @@ class Bench {
     sink.tlast = &top_->m_axis_video_tlast;
     sink_.reset(new StreamSink(sink, seed * 13 + 5));
     sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
+    parse_out_ready(test.get("out_ready"));
     port_check_on_ = test.has("tail") || test.number("port_check", 0) != 0;
     port_check_.fail = [this](const std::string& text) { fail(text); };
     sink_->on_beat = [this](const StreamBeat& beat) {
@@ -413,6 +414,54 @@ class Bench {
     if (poll_counts_[kEvOverflow] != 0) {
       std::printf("  the input FIFO overflowed before the watchdog: OVERFLOW %u\n",
                   poll_counts_[kEvOverflow]);
+    }
+  }
+
+  // out_ready: period=N low=L phase=P for a fixed pattern of tready, and the
+  // words line_first, line_last, frame_first and frame_last for one clock of
+  // tready low at such beats
+  void parse_out_ready(const std::string& text) {
+    if (text.empty()) return;
+    static const char* const kinds[4] = {"line_first", "line_last", "frame_first", "frame_last"};
+    uint32_t period = 0, low = 0, phase = 0;
+    for (const auto& item : CaseFile::pairs(text)) {
+      bool known = false;
+      for (int kind = 0; kind < 4; kind++) {
+        if (item.first != kinds[kind]) continue;
+        sink_->pulse_at |= 1u << kind;
+        known = true;
+      }
+      if (item.first == "period") {
+        period = static_cast<uint32_t>(std::stoul(item.second));
+      } else if (item.first == "low") {
+        low = static_cast<uint32_t>(std::stoul(item.second));
+      } else if (item.first == "phase") {
+        phase = static_cast<uint32_t>(std::stoul(item.second));
+      } else if (!known) {
+        fail("out_ready takes period, low, phase, line_first, line_last, frame_first and"
+             " frame_last: " + text);
+      }
+    }
+    if (period != 0 && (low == 0 || low >= period)) fail("out_ready needs 0 < low < period");
+    sink_->set_pattern(period, low, phase);
+    sink_->frame_lines = static_cast<uint32_t>(test_.number("height", 32));
+  }
+
+  // every kind of single-clock deassertion asked for must have hit a beat
+  void check_out_ready() {
+    static const char* const kinds[4] = {"first beat of a line", "last beat of a line",
+                                         "first beat of a frame", "last beat of a frame"};
+    for (int kind = 0; kind < 4; kind++) {
+      if (!(sink_->pulse_at >> kind & 1u)) continue;
+      std::printf("  tready low for one clock at the %s: %" PRIu64 " times\n", kinds[kind],
+                  sink_->pulses[kind]);
+      if (sink_->pulses[kind] == 0) fail(std::string("tready was never lowered at the ") + kinds[kind]);
+    }
+    if (!test_.has("overflow_max")) return;
+    uint64_t limit = static_cast<uint64_t>(test_.number("overflow_max"));
+    std::printf("  input beats dropped %" PRIu64 ", allowed %" PRIu64 "\n", overflow_dropped_, limit);
+    if (overflow_dropped_ > limit) {
+      fail("the input FIFO dropped " + std::to_string(overflow_dropped_) + " beats");
     }
   }
 
@@ -2075,6 +2124,7 @@ void Bench::final_checks() {
     port_check_.report();
   }
   check_line_rate();
+  check_out_ready();
 
   // start of frame at the input and at the output, by frame
   if (test_.number("frame_times", 0)) {
