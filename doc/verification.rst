@@ -303,6 +303,18 @@ Case keys
    * - ``compare: 0``
      - no model comparison. Lines of a run with bypass frames then count as
        unmatched in the line rate check
+   * - ``out_ready``
+     - a fixed pattern of ``m_axis_video_tready`` (``period=N low=L
+       phase=P``, low in L clocks of every N), and one clock of
+       ``tready`` low in the first clock in which the first or the last
+       beat of a line (``line_first``, ``line_last``) or of a frame
+       (``frame_first``, ``frame_last``) is offered. Each kind asked for
+       must have hit a beat
+   * - ``out_block``, ``out_block_beat``
+     - ``tready`` held low for a number of clocks from an input beat, given
+       by frame and beat, or after a number of output beats
+   * - ``overflow_max``
+     - fails when the input FIFO drops more beats than this
    * - ``line_rate: report``
      - the line rate check prints without failing. No case sets it
    * - ``counter_poll``, ``progress_clocks``
@@ -384,6 +396,23 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
    * - ``top_out_stall_128x64``, ``top_out_stall_640x32``
      - 30% ``m_axis_video_tready`` deassertion at line periods that cover
        it. No overflow
+   * - ``top_ready_alternate``, ``top_ready_every7``,
+       ``top_ready_every3_latency``, ``top_ready_line_first``,
+       ``top_ready_line_last``, ``top_ready_line_edges``,
+       ``top_ready_frame_edges``, ``top_ready_long_stall``
+     - ``m_axis_video_tready`` low in every second clock, in one clock of
+       every seven or three, for one clock at the first or last beat of a
+       line or frame, and for long stalls at input and output beats, with
+       30% ready deassertion and random latency on both managers (reads up
+       to 480 clocks in ``top_ready_every3_latency``). Line periods cover
+       the lost clocks, and no beat may be dropped
+   * - ``top_hold_commit_640``, ``top_hold_reset``
+     - a complete 640x32 frame, two frames cut after two and three pixels,
+       and a complete frame that waits at the engine's input for the
+       statistics unit. The next frame's settings are written during the
+       wait, or a reset falls in it with a start of frame and a register
+       read in the first cycle after the release. The second group of
+       ``top_hold_commit_640`` stalls the output from the first cut frame on
    * - ``top_out_overflow``
      - the output blocked while three 128x64 frames are sent, so that the
        frame that lost beats is cut by the next, with a tail
