@@ -399,10 +399,12 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
    * - ``top_ready_alternate``, ``top_ready_every7``,
        ``top_ready_every3_latency``, ``top_ready_line_first``,
        ``top_ready_line_last``, ``top_ready_line_edges``,
-       ``top_ready_frame_edges``, ``top_ready_long_stall``
+       ``top_ready_frame_edges``, ``top_ready_long_stall``,
+       ``top_ready_cut_edges``, ``top_ready_bypass_edges``
      - ``m_axis_video_tready`` low in every second clock, in one clock of
-       every seven or three, for one clock at the first or last beat of a
-       line or frame, and for long stalls at input and output beats, with
+       every seven, four or three, for one clock at the first or last beat
+       of a line or frame, also around cut frames and between model and
+       bypass frames, and for long stalls at input and output beats, with
        30% ready deassertion and random latency on both managers (reads up
        to 480 clocks in ``top_ready_every3_latency``). Line periods cover
        the lost clocks, and no beat may be dropped
