@@ -796,6 +796,12 @@ cut and bypass cases (``test-top``). The specification does not require that
 order, so the join stays, and the row is waived because the argument is not
 proved.
 
+M38 plants the same fault on the same line as M01, because the draw does not
+skip lines that the table already holds. M33, M35 (engine) and M39 (tracker)
+are dropped, because the RTL holds none of their lines, and they stay in the
+table. M52 to M54 are caught by the statistics testbench's cycle watchdog,
+after it has already reported mismatches.
+
 M18 resets the fetch's cut flag high. Only a start with ``fc_fetch_prev_cut``
 set reads the flag, and every start that takes effect clears it. The first
 start after reset follows no frame, so Model memory traffic, Frames and cuts
@@ -859,3 +865,123 @@ the dropped beats, and every ended frame is done within the recovery time.
      - 18,031 to 20,612 clocks after its start of frame with 5x5
        morphology, 10,391 to 12,932 with 3x3
      - ``test-top``
+
+The blanking table of the specification is a bound taken from the units'
+figures, not a measured least value. ``blank-sweep`` runs without the stream
+comparison and tries at most six lines below the table, so at 64 pixels it
+reached only 8 lines (3x3) and 9 lines (5x5), at which the input stays level,
+and the least blanking there is not known.
+
+Protocol model
+--------------
+
+``make model`` checks a protocol model of the fetch, the writeback and the
+line fence (``dv/murphi/fence.m``) by explicit state enumeration with rumur,
+outside CI. Frames have 2 lines of 3 records at base 0 or 1, bursts hold up
+to 2 records and never cross a multiple of 4, and at most 2 reads and 2
+writes are in flight. Records stand in for beats and bursts move as a whole,
+which keeps a run within five minutes, so the model leaves out beats,
+strobes, errors, line reports, reset, size changes and liveness beyond
+deadlock. Variant 0 is the design and must pass. Each of the five other
+variants is a rejected alternative and must fail with its expected error.
+Variants 4 and 5 can stop at either of two errors, depending on the thread
+that reaches one first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Variant
+     - Alternative
+     - Expected error
+   * - 1
+     - no release by a newer fence frame
+     - deadlock
+   * - 2
+     - watermark compared with the first line of a burst
+     - "a later frame read a record before this frame's write landed"
+   * - 3
+     - a change of base does not wait for closure
+     - as variant 2
+   * - 4
+     - the fence moves to a new frame at its first record, not its first B
+     - deadlock, or as variant 2
+   * - 5
+     - the fetch drops nothing at a cut
+     - "engine took a record of another frame" or "read data for a frame the
+       fetch is not reading"
+
+The design variant finds no error in 13,044,016 states (118 s), and each
+alternative fails with its expected error (``model``).
+
+Netlist runs
+------------
+
+``make gate-top`` runs ``top_main_mono_64x32`` in the top-level harness on
+the synthesized netlist of the block, from a random start state in which
+every unknown bit takes a random value. ``make gate-reset`` starts the
+netlist from unknown values, holds reset for 16 clocks, runs 256 clocks and
+checks that every control output is known on leaving reset. Both use the RAM
+models in ``dv/gate``, because the platform's model of the RAM macros gives x
+in idle cycles. A netlist has no frame controller to bind the overflow probe
+to, so a gate-level run that overflows fails on OVERFLOW.
+
+``make equiv-unit UNIT=...`` proves the netlist of one unit, synthesized as
+for its layout, equivalent to its RTL, and ``make pnr`` proves every routed
+netlist equivalent in the same way. The proof fails on a reference that holds
+an x and never takes an x as don't care, so these two runs, both outside CI,
+are the only checks that the RTL reads no array past its end and holds no x
+constant. Registers may power up in any state that the RTL can take. No clock
+crossing is checked, because the block has one clock. Design rules are
+checked only by the router, because neither the platform's KLayout deck nor
+LVS is run.
+
+CI run time
+-----------
+
+The requirements aim at half an hour for a CI run (``.ci/run``, which runs
+``make ci`` with one job per core). Both runs below were made on a fresh
+clone with an empty HOME on an eight-core machine. The eight-core run had the
+machine to itself and ran the released tree. The two-core run ran an earlier
+tree of the same RTL, with ``formal-known`` still in ``make ci`` and without
+the three k-induction tasks, while other jobs used the other six cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Wall time
+     - CPU time (user and system)
+   * - ``taskset -c 0-7 .ci/run`` (``make ci``, eight cores)
+     - 22 minutes 38 seconds, passed
+     - 10,637 s (783% of one core)
+   * - ``taskset -c 6,7 .ci/run`` (two cores, earlier tree)
+     - 1 hour 40 minutes 14 seconds, passed
+     - 11,624 s (193% of one core)
+
+The two-core run misses the half hour, because ``make ci`` needs about 10,600
+CPU seconds.
+
+Limits
+------
+
+Every proved property is also a checker assertion in simulation, and there it
+is only as thorough as the stimulus of ``test-regs``, ``test-dma`` and
+``test-top``.
+
+The fixed-point engine model and the double-precision model were written from
+the same reading of the specification, so a misreading shared by both shows
+only against the RTL.
+
+SciPy checks only complete frames of the ``top_mask_*`` cases and takes their
+shadow bits from the mask model, so cut frames and frames in flight at a
+reset are checked against the mask model alone or not at all. The number of
+pairs that a cut model frame sent is not checked against its mask writes,
+because such a frame may send any prefix of whole pairs up to what the chain
+can pass.
+
+``test-tracker-reset`` assumes that a stale sample in the tracker's input
+register has the log of zero for a luma or mean of 0, which selects only its
+stimulus. ``top_track_cut_steps`` leaves 1,500 idle clocks before frame 9,
+which is cut in line 0, because that frame would otherwise end within the 300
+clocks between FRAME_DONE of frame 8 and the read of its GAIN.
