@@ -195,7 +195,7 @@ to the memory side as well, because bursts outstanding at reset are forgotten.
 Ordering rules
 ~~~~~~~~~~~~~~
 
-These rules were checked on a Murphi model of the two units and the memory
+These rules are checked on a Murphi model of the two units and the memory
 (``make model``). Each rule lists the case that breaks it, which is also a
 directed test of the DMA testbench.
 
@@ -210,21 +210,21 @@ directed test of the DMA testbench.
    pairs of line 0, then two good frames with write latency far below read
    latency, and every frame must complete.
 #. A burst that straddles two lines waits for the last line it touches. With
-   a comparison against the first line, frame n+1 read a record of line 1
-   before frame n's write of it landed. Test: width 66 (33 pairs per line, so
+   a comparison against the first line, frame n+1 would read a record of
+   line 1 before frame n's write of it landed. Test: width 66 (33 pairs per line, so
    read bursts straddle lines), frame n cut in line 1 with a long B latency on
    its last burst, and frame n+1 of the same geometry.
-#. A change of base waits for closure. Without it, frame n+1 read an address
-   that frame n had not yet written. Test: frame n cut in line 1 with its last
+#. A change of base waits for closure. Without it, frame n+1 would read an
+   address that frame n has not yet written. Test: frame n cut in line 1 with its last
    B held back, and frame n+1 with ``model_base`` moved by 64 bytes. No AR of
    frame n+1 may issue before frame n closes.
 #. The fence stays on frame n until frame n closes. A fence that followed the
-   first record of frame n+1 into the writeback let frame n+1's fetch pass
-   frame n's outstanding writes (or hung it). Test: frame n+1's first records
+   first record of frame n+1 into the writeback would let frame n+1's fetch
+   pass frame n's outstanding writes, or hang it. Test: frame n+1's first records
    reach the writeback while frame n's last bursts wait for B, and ``seq``
    must stay at frame n until then.
-#. A cut drops reads in flight. Without the drop, the next frame's engine took
-   a record of the cut frame. Test: cut with read bursts outstanding under
+#. A cut drops reads in flight. Without the drop, the next frame's engine
+   would take a record of the cut frame. Test: cut with read bursts outstanding under
    long read latency, and the next frame's first record must come from its
    own base.
 #. A cut may arrive after the fetch delivered every record of its frame (the
@@ -232,8 +232,8 @@ directed test of the DMA testbench.
    the held start still waits for the cut. Test: cut after the last even
    pixel of a frame.
 #. Every frame issues at least one pair before its cut marker. With a cut
-   marker straight after ``sof``, the frame controller committed a second
-   start while the first was still held. The fetch checker asserts that a
+   marker straight after ``sof``, the frame controller would commit a second
+   start while the first is still held. The fetch checker asserts that a
    start never arrives while one is held. Test: none at unit level, since the
    frame controller never produces this sequence.
 #. Frame n+1's records can reach the writeback while frame n's writes are
