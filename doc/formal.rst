@@ -14,9 +14,10 @@ not from the RTL.
    :widths: 26 54 20
 
    "Target", "Runs", "In CI"
-   "``make formal``", "every task of `Unit results`_ and the k-induction tasks
-   of `Fetch and writeback together`_. Fails on any failed, undecided or
-   unreached result", "yes"
+   "``make formal``", "every task of `Unit results`_, and ``model_dma.bmc``,
+   ``model_dma.short`` and the three k-induction tasks of `Fetch and
+   writeback together`_. Fails on any failed, undecided or unreached result",
+   "yes"
    "``make formal-known``", "``model_dma.pdr`` and ``model_dma.small_pdr``,
    each to its 300 s limit. Fails when either passes or ends other than
    undecided or on an assertion", "no"
@@ -78,31 +79,33 @@ Unit properties
    "the count never exceeds the depth, and ``push_full`` is set exactly at the
    depth", "``input_fifo``", "depth 4,096 and 22-bit entries"
    "a chosen beat is popped exactly once, after every beat pushed before it
-   and before every beat pushed after it, with its end bits intact",
-   "``input_fifo``", "middle bits of an entry"
-   "a FIFO that holds a beat offers one within 3 cycles", "``input_fifo`` -"
+   and before every beat pushed after it, with its end bits
+   intact", "``input_fifo``", "middle bits of an entry"
+   "a FIFO that holds a beat offers one within 3 cycles", "``input_fifo``", ""
    "a line bit is cleared only by an OKAY report of a frame not older than the
    last invalidation, and the map follows the reference rule (reset,
    invalidate, error and clear) on every line", "``line_map.prove``", "reports
    more than 64 frames old"
    "a W1C write in the cycle of an event on the same bit leaves it set, and
-   IRQ_STATUS and IRQ_ENABLE follow the register rules", "``regs.prove``",
-   "APB reads"
-   "``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE one cycle later",
-   "``regs.prove`` -"
+   IRQ_STATUS and IRQ_ENABLE follow the register
+   rules", "``regs.prove``", "APB reads"
+   "``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE one cycle
+   later", "``regs.prove``", ""
    "every error counter equals its event count since the last write, saturated
    at 0xFFFF, and never wraps", "``regs.prove``", "no planted fault reaches
    0xFFFF"
    "read bursts of a frame start at its base and follow in address order, so
-   every record is requested once per frame", "``fetch.bmc``, ``short``",
-   "frames past the second, read errors, record data"
+   every record is requested once per frame", "``fetch.bmc``,
+   ``short``", "frames past the second, read errors, record data"
    "every read burst is exactly as long as allowed (16 beats, the 4 KB page or
-   the frame end), never crosses 4 KB, and carries the fixed AR attributes",
-   "``fetch.bmc``, ``short``", "16-beat bursts, reached only by the cover"
+   the frame end), never crosses 4 KB, and carries the fixed AR
+   attributes", "``fetch.bmc``, ``short``", "16-beat bursts, reached only by
+   the cover"
    "no read burst of frame n+1 is presented unless the fence allows its last
    line (the three fence rules, straddling bursts included), and at most
-   ``FETCH_OUTSTANDING`` bursts are outstanding", "``fetch.bmc``, ``short``",
-   "a third frame (``bmc``), frames of more than one burst (``short``)"
+   ``FETCH_OUTSTANDING`` bursts are outstanding", "``fetch.bmc``,
+   ``short``", "a third frame (``bmc``), frames of more than one burst
+   (``short``)"
    "with ``arready`` and ``fetch_eng_ready`` high, R beats returned as soon as
    owed and no cut, a 64 by 1 frame started after reset is read and delivered,
    and the fetch idle, within 56 cycles", "``fetch.progress``", "larger and
@@ -137,21 +140,22 @@ Every task below passes in ``make formal``.
    :widths: 30 24 18 28
 
    "Task", "Engine", "Depth", "Make target"
-   "``input_fifo.prove``, ``input_fifo.prove_wide``", "abc pdr", "unbounded",
-   "``formal-input_fifo.prove``, ``formal-input_fifo.prove_wide``"
-   "``line_map.prove``", "smtbmc yices, k-induction", "unbounded (k = 6)",
-   "``formal-line_map.prove``"
+   "``input_fifo.prove``, ``input_fifo.prove_wide``", "abc
+   pdr", "unbounded", "``formal-input_fifo.prove``,
+   ``formal-input_fifo.prove_wide``"
+   "``line_map.prove``", "smtbmc yices, k-induction", "unbounded (k =
+   6)", "``formal-line_map.prove``"
    "``regs.prove``", "abc pdr", "unbounded", "``formal-regs.prove``"
    "``fetch.bmc``", "smtbmc bitwuzla", "30 cycles", "``formal-fetch.bmc``"
    "``fetch.short``", "smtbmc bitwuzla", "36 cycles", "``formal-fetch.short``"
-   "``fetch.progress``", "smtbmc bitwuzla", "60 cycles",
-   "``formal-fetch.progress``"
-   "``fetch.cover``", "smtbmc bitwuzla", "44 cycles, every cover reached",
-   "``formal-fetch.cover``"
-   "``writeback.bmc``", "smtbmc bitwuzla", "16 cycles",
-   "``formal-writeback.bmc``"
-   "``writeback.cover``", "smtbmc bitwuzla", "16 cycles, every cover reached",
-   "``formal-writeback.cover``"
+   "``fetch.progress``", "smtbmc bitwuzla", "60
+   cycles", "``formal-fetch.progress``"
+   "``fetch.cover``", "smtbmc bitwuzla", "44 cycles, every cover
+   reached", "``formal-fetch.cover``"
+   "``writeback.bmc``", "smtbmc bitwuzla", "16
+   cycles", "``formal-writeback.bmc``"
+   "``writeback.cover``", "smtbmc bitwuzla", "16 cycles, every cover
+   reached", "``formal-writeback.cover``"
 
 Unit fault checks
 -----------------
@@ -187,26 +191,26 @@ proof assertion that each states (`Assertions in simulation`_).
    follows the register rules", "``status_matches``, ``w1c_keeps_set``"
    "``regs_irq_unmasked``", "``irq`` from IRQ_STATUS alone", "``irq`` follows
    status and enable", "``irq_follows``"
-   "``regs_clear_drops_event``", "a write clears to zero even with an event",
-   "counter equals its event count", "``counter_matches``"
+   "``regs_clear_drops_event``", "a write clears to zero even with an
+   event", "counter equals its event count", "``counter_matches``"
    "``fetch_fence_last_line``", "fence compared with the burst's last line by
    ``>=``", "fence rules", "``read_fence``"
-   "``fetch_page_ignored``", "read burst length capped at 16 beats only",
-   "read burst length", "``read_length``"
-   "``fetch_extra_burst``", "outstanding limit compared with ``<=``",
-   "outstanding bursts", "``read_outstanding``"
+   "``fetch_page_ignored``", "read burst length capped at 16 beats
+   only", "read burst length", "``read_length``"
+   "``fetch_extra_burst``", "outstanding limit compared with
+   ``<=``", "outstanding bursts", "``read_outstanding``"
    "``writeback_page_early``", "page test on address 0x3E", "write burst
    split", "``write_split``"
-   "``writeback_line_early``", "walker target one past the burst's lines",
-   "reports only for acknowledged lines", "``report_acked``,
+   "``writeback_line_early``", "walker target one past the burst's
+   lines", "reports only for acknowledged lines", "``report_acked``,
    ``fence_lines_acked``"
-   "``fetch_page_skip``", "next burst after a page starts 64 bytes late",
-   "read bursts in address order", "``read_in_order``"
+   "``fetch_page_skip``", "next burst after a page starts 64 bytes
+   late", "read bursts in address order", "``read_in_order``"
    "``fetch_sequencer_hang``", "length stage never moves on", "frame read and
    delivered within 56 cycles", "``frame_drained``"
    "``writeback_open_closed``", "a new fence frame starts with ``closed``
-   set", "fence closes only once its writes are acknowledged",
-   "``fence_closed_acked``, ``fence_open_flag``"
+   set", "fence closes only once its writes are
+   acknowledged", "``fence_closed_acked``, ``fence_open_flag``"
    "``fetch_run_alias``", "the start after a bypass run leaves the fence
    trusted", "fence rules (``short``)", "``read_fence``"
 
@@ -431,21 +435,22 @@ read by hierarchical names, and no assumption is added to the environment.
    23 cycles", "``formal-model_dma.bmc``"
    "``model_dma.short`` (64 by 1 frames at base 0 or 64)", "all twelve", "pass
    to 34 cycles", "``formal-model_dma.short``"
-   "``model_dma_read.cut`` (small, smtbmc yices, k = 20)",
-   "``read_after_cut``", "pass, unbounded", "``formal-model_dma_read.cut``"
-   "``model_dma_read.order`` (small, smtbmc yices, k = 20)",
-   "``read_in_order``, ``read_once``, ``read_before_take``", "pass,
+   "``model_dma_read.cut`` (small, smtbmc yices, k =
+   20)", "``read_after_cut``", "pass,
+   unbounded", "``formal-model_dma_read.cut``"
+   "``model_dma_read.order`` (small, smtbmc yices, k =
+   20)", "``read_in_order``, ``read_once``, ``read_before_take``", "pass,
    unbounded", "``formal-model_dma_read.order``"
-   "``model_dma_write.write`` (small, smtbmc bitwuzla, k = 1)",
-   "``write_in_order``, ``write_once``, ``closed_after_writes``,
-   ``frames_in_order``, ``burst_queue_room``", "pass, unbounded",
-   "``formal-model_dma_write.write``"
-   "``model_dma.pdr``, ``model_dma.small_pdr`` (abc pdr)", "all twelve",
-   "undecided at the 300 s limit, none proved (known failure)",
-   "``formal-known``"
+   "``model_dma_write.write`` (small, smtbmc bitwuzla, k =
+   1)", "``write_in_order``, ``write_once``, ``closed_after_writes``,
+   ``frames_in_order``, ``burst_queue_room``", "pass,
+   unbounded", "``formal-model_dma_write.write``"
+   "``model_dma.pdr``, ``model_dma.small_pdr`` (abc pdr)", "all
+   twelve", "undecided at the 300 s limit, none proved (known
+   failure)", "``formal-known``"
    "``model_dma.small_bmc`` (small, smtbmc bitwuzla, 114 cycles)", "all
-   twelve", "undecided at the 3,600 s limit, no failure in 32 cycles",
-   "``formal-long`` (fails)"
+   twelve", "undecided at the 3,600 s limit, no failure in 32
+   cycles", "``formal-long`` (fails)"
    "``model_dma_deep.<assertion>``, twelve tasks (8 by 1 frames, abc bmc3, 68
    cycles)", "one each", "undecided at the 300 s limit, no failure in 24 to 62
    cycles", "``formal-long`` (fails)"
@@ -472,8 +477,8 @@ fault checks.
    :widths: 30 40 30
 
    "Fault (``formal-faults``)", "Change", "Task, failing assertion, clock"
-   "``model_fence_bypass``", "the fetch takes every fence as open",
-   "``short``, ``read_after_write``, 23"
+   "``model_fence_bypass``", "the fetch takes every fence as
+   open", "``short``, ``read_after_write``, 23"
    "``model_read_repeat``", "each read burst after the first starts one beat
    early", "``bmc``, ``read_in_order``, 16"
    "``model_read_skip``", "each read burst after the first starts one beat
@@ -489,12 +494,12 @@ fault checks.
    closed", "``short``, ``closed_after_writes``, 1"
    "``model_close_repeats_order``", "the same fault", "``order``,
    ``frames_in_order``, 2"
-   "``model_fence_bypass_small``", "as ``model_fence_bypass``",
-   "``small_abc``, ``read_after_write``, 23"
+   "``model_fence_bypass_small``", "as
+   ``model_fence_bypass``", "``small_abc``, ``read_after_write``, 23"
    "``model_read_repeat_small``", "as ``model_read_repeat``", "``small_abc``,
    ``read_in_order`` and ``read_after_write``, 16"
-   "``model_write_skipped_small``", "as ``model_write_skipped``",
-   "``small_abc``, ``closed_after_writes``, 21"
+   "``model_write_skipped_small``", "as
+   ``model_write_skipped``", "``small_abc``, ``closed_after_writes``, 21"
    "``model_start_before_cut``", "a start after a cut frame also takes effect
    once that frame has issued its last read, without its cut", "``small_cut``,
    ``read_after_cut``, 29"
@@ -503,37 +508,43 @@ fault checks.
    "``model_read_repeat_unbounded``, ``model_read_skip_unbounded``", "as
    ``model_read_repeat`` and ``model_read_skip``", "``model_dma_read.order``,
    helper ``pos_addr``, 10"
-   "``model_cut_keeps_records_unbounded``", "as ``model_cut_keeps_records``",
-   "``model_dma_read.order``, helper ``records_owed``, 17"
-   "``model_start_before_cut_unbounded``", "as ``model_start_before_cut``",
-   "``model_dma_read.cut``, helper ``cut_seen``, 17"
+   "``model_cut_keeps_records_unbounded``", "as
+   ``model_cut_keeps_records``", "``model_dma_read.order``, helper
+   ``records_owed``, 17"
+   "``model_start_before_cut_unbounded``", "as
+   ``model_start_before_cut``", "``model_dma_read.cut``, helper ``cut_seen``,
+   17"
    "``model_stale_cut_unbounded``", "a start never forgets a cut it has seen
    (Model memory traffic, Ordering rules, rule 12)", "``model_dma_read.cut``,
    helper ``cut_seen``, 18"
-   "``model_queue_short_kind``", "as ``model_queue_short``",
-   "``model_dma_write.write``, ``burst_queue_room`` and ``inv_awq_pointers``,
+   "``model_queue_short_kind``", "as
+   ``model_queue_short``", "``model_dma_write.write``, ``burst_queue_room``
+   and ``inv_awq_pointers``, induction step"
+   "``model_write_skipped_kind``", "as
+   ``model_write_skipped``", "``model_dma_write.write``, ``inv_awq_end``,
    induction step"
-   "``model_write_skipped_kind``", "as ``model_write_skipped``",
-   "``model_dma_write.write``, ``inv_awq_end``, induction step"
-   "``model_write_last_addr_kind``", "as ``model_write_last_addr``",
-   "``model_dma_write.write``, ``inv_awq_addr``, induction step"
-   "``model_close_repeats_kind``", "as ``model_close_repeats``",
-   "``model_dma_write.write``, ``closed_after_writes``, induction step"
-   "``model_queue_short_deep``", "as ``model_queue_short``",
-   "``model_dma_deep.burst_queue_room``, 18"
-   "``model_fence_bypass_bounds``", "as ``model_fence_bypass``",
-   "``small_bounds``, not caught in 36 cycles at the 1,800 s limit"
+   "``model_write_last_addr_kind``", "as
+   ``model_write_last_addr``", "``model_dma_write.write``, ``inv_awq_addr``,
+   induction step"
+   "``model_close_repeats_kind``", "as
+   ``model_close_repeats``", "``model_dma_write.write``,
+   ``closed_after_writes``, induction step"
+   "``model_queue_short_deep``", "as
+   ``model_queue_short``", "``model_dma_deep.burst_queue_room``, 18"
+   "``model_fence_bypass_bounds``", "as
+   ``model_fence_bypass``", "``small_bounds``, not caught in 36 cycles at the
+   1,800 s limit"
    "``model_stale_cut``", "as ``model_stale_cut_unbounded``", "``small_cut``,
    not caught in 41 cycles at the 1,800 s limit"
-   "``model_fence_bypass_deep``", "as ``model_fence_bypass``",
-   "``model_dma_deep.buffer_two_frames``, not caught in 35 cycles at the 300 s
-   limit"
-   "``model_start_before_cut_deep``", "as ``model_start_before_cut``",
-   "``model_dma_deep.read_after_cut``, not caught in 31 cycles at the 300 s
-   limit"
-   "``model_stale_cut_deep``", "as ``model_stale_cut``",
-   "``model_dma_deep.read_after_cut``, not caught in 39 cycles at the 300 s
-   limit"
+   "``model_fence_bypass_deep``", "as
+   ``model_fence_bypass``", "``model_dma_deep.buffer_two_frames``, not caught
+   in 35 cycles at the 300 s limit"
+   "``model_start_before_cut_deep``", "as
+   ``model_start_before_cut``", "``model_dma_deep.read_after_cut``, not caught
+   in 31 cycles at the 300 s limit"
+   "``model_stale_cut_deep``", "as
+   ``model_stale_cut``", "``model_dma_deep.read_after_cut``, not caught in 39
+   cycles at the 300 s limit"
 
 ``formal-faults`` therefore fails on the last five rows, and 38 of the 43
 rows of ``dv/formal/faults.txt`` make their task fail. A counterexample to
@@ -639,8 +650,8 @@ copies.
    "lockstep_control", "the lockstep on a copy with the fault moved to the odd
    record's tail flag", "smtbmc bitwuzla", "fails as required, on
    ``tail_beat`` at clock 3"
-   "queue", "no push into the full burst queue", "smtbmc yices, k-induction",
-   "pass (k = 1)"
+   "queue", "no push into the full burst queue", "smtbmc yices,
+   k-induction", "pass (k = 1)"
    "queue_control", "the queue bound on a copy whose credits reserve no queue
    entry, 72 cycles", "smtbmc yices", "fails as required, on ``no_overflow``
    at cycle 66"
