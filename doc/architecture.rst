@@ -562,3 +562,33 @@ proved equivalent to the unit's RTL. The figures of every unit are given in
 of wall time and 4,249 s of CPU time (user and system) on an eight-core
 machine that other jobs shared. The denoise blender takes the longest, about
 half of that time on its own.
+
+Unit figures
+~~~~~~~~~~~~
+
+Every figure below was measured by ``make pnr``. Slacks are in picoseconds.
+The cells and the synthesis slack come from the unit's slow-corner synthesis,
+the slack by the layout estimate, and the hold buffers are those that the
+flow's hold repair inserted.
+
+.. csv-table::
+   :header-rows: 1
+
+   "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
+   BC", "Hold BC", "Hold buffers", "Unrouted nets", "Router
+   violations", "Equivalence"
+   "mixture engine", "61,333", "55", "62.3", "50.1", "220.7", "18.8", "14,200", "0", "0", "proved"
+   "denoise blender", "44,341", "248", "5.3", "53.6", "181.5", "12.7", "15,037", "0", "0", "proved"
+   "frame controller", "41,362", "42", "57.8", "55.8", "376.4", "8.8", "10,891", "0", "0", "proved"
+   "statistics", "31,728", "315", "347.4", "58.0", "506.7", "25.5", "6,476", "0", "0", "proved"
+   "statistics fork", "28,872", "354", "89.7", "32.5", "361.4", "21.3", "865", "0", "0", "proved"
+   "illumination tracker", "28,447", "78", "366.8", "60.2", "521.0", "26.4", "684", "0", "0", "proved"
+   "model writeback", "25,361", "185", "385.9", "76.1", "530.0", "16.1", "3,427", "0", "0", "proved"
+   "model fetch", "19,804", "863", "339.9", "70.3", "566.3", "20.3", "6,283", "0", "0", "proved"
+   "mask morphology", "17,593", "442", "375.5", "59.9", "522.6", "7.6", "1,694", "0", "0", "proved"
+   "register file", "11,833", "532", "277.4", "39.8", "545.6", "29.5", "2,884", "0", "0", "proved"
+   "shadow classifier", "7,670", "585", "337.7", "46.9", "675.2", "12.8", "555", "0", "0", "proved"
+   "output stage", "420", "1165", "172.8", "13.8", "244.1", "28.1", "14", "0", "0", "proved"
+   "mask fork", "73", "1264", "106.4", "46.3", "156.9", "46.5", "1", "0", "0", "proved"
+   "frame gate", "21", "1197", "40.1", "40.6", "82.8", "39.5", "1", "0", "0", "proved"
+   "reset synchronizer", "5", "1886", "548.0", "38.4", "630.3", "31.2", "1", "0", "0", "proved"
