@@ -800,7 +800,9 @@ M38 plants the same fault on the same line as M01, because the draw does not
 skip lines that the table already holds. M33, M35 (engine) and M39 (tracker)
 are dropped, because the RTL holds none of their lines, and they stay in the
 table. M52 to M54 are caught by the statistics testbench's cycle watchdog,
-after it has already reported mismatches.
+after it has already reported mismatches. M69 is caught only by
+``test-stats-gate``, because no top-level case puts the blender two frames
+behind the statistics unit.
 
 M18 resets the fetch's cut flag high. Only a start with ``fc_fetch_prev_cut``
 set reads the flag, and every start that takes effect clears it. The first
