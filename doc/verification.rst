@@ -879,10 +879,9 @@ Protocol model
 
 ``make model`` checks a protocol model of the fetch, the writeback and the
 line fence (``dv/murphi/fence.m``) by explicit state enumeration with rumur,
-outside CI. Frames have 2 lines of 3 records at base 0 or 1, bursts hold up
-to 2 records and never cross a multiple of 4, and at most 2 reads and 2
-writes are in flight. Records stand in for beats and bursts move as a whole,
-which keeps a run within five minutes, so the model leaves out beats,
+outside CI. Its sizes and the properties that it checks are given in Model
+memory traffic, Murphi model. Records stand in for beats and bursts move as a
+whole, which keeps a run within five minutes, so the model leaves out beats,
 strobes, errors, line reports, reset, size changes and liveness beyond
 deadlock. Variant 0 is the design and must pass. Each of the five other
 variants is a rejected alternative and must fail with its expected error.
