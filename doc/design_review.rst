@@ -31,8 +31,10 @@ it.
        and 2 coarser (`Pixel processing`, record layout). Round half to even
        at every narrowing step.
      - ``make sweep`` (fixed-point against double model at alpha 1/16, 1/32,
-       1/256, 1/1024) and ``make accuracy`` (the RTL for 300 frames at each
-       of those alphas against the double model); both meet the targets
+       1/256, 1/1024) and ``make accuracy``: ``accuracy_alpha_16``,
+       ``accuracy_alpha_32``, ``accuracy_alpha_256`` and
+       ``accuracy_alpha_1024`` (the RTL for 300 frames at each of those
+       alphas against the double model); both meet the targets
    * - R2
      - Dark shoppers (luma 200) over 10% of a floor at luma 600. A plain sum
        ratio gives a gain of 0.933 and the whole frame turns foreground.
@@ -97,9 +99,11 @@ it.
        parameter, and ten cover a constant 2 us. The limit of 1.91 us at the
        default is documented.
      - ``make test-dma``: ``rate_constant_684`` and ``rate_constant_720``
-       (1.9 and 2.0 us, rates printed only); ``make test-stress``: 1.9 us
-       at 8 reads and 2.0 us at 10 reads do not overflow, 2.0 us at 8 reads
-       overflows, is counted and recovers
+       (1.9 and 2.0 us, rates printed only); ``make test-stress``:
+       ``stress_const_1900`` (1.9 us at 8 reads) and
+       ``stress_const_2000_fo10`` (2.0 us at 10 reads) do not overflow,
+       ``stress_const_2000_fo8`` (2.0 us at 8 reads) overflows, is counted
+       and recovers
    * - R9a
      - Fast learning at the initialization frame would use a rate of one and
        a weight of one that Q0.16 cannot hold.
@@ -120,7 +124,8 @@ it.
        rank-0 mean, or its output noise is near -9 dB.
      - low
      - Rank-0 mean as the target (see also N1).
-     - ``make noise-top``, ``make noise-model``, ``make test-denoise``
+     - ``make noise-top`` (``noise_top_mono``, ``noise_top_color``),
+       ``make noise-model``, ``make test-denoise``
    * - R9d
      - A read burst that straddles two lines must wait for the last line it
        touches.
@@ -265,7 +270,8 @@ it.
      - A pixel within five rank-0 standard deviations takes the rank-0 mean
        with full trust, whichever slot it matched (`Post-engine chain`,
        denoise blender).
-     - ``make noise-model`` on the models, ``make noise-top`` at the top
+     - ``make noise-model`` on the models, ``make noise-top``
+       (``noise_top_mono``, ``noise_top_color``) at the top
    * - N13
      - A frame cut within its first line with the shadow classifier in the
        chain. The classifier holds one line, so the morphology receives the
@@ -308,7 +314,9 @@ it.
        traffic`).
      - the queue assertions of ``egb_writeback_chk`` in ``make test-dma``
        and ``make test-top``; ``make mutant-equiv-m22`` (queue bound by
-       k-induction, part of ``make mutants``)
+       k-induction, part of ``make mutants``); ``make formal``
+       (``burst_queue_room`` of ``model_dma_write.write``, unbounded on the
+       small model)
    * - N17
      - Two frames that end a few clocks apart set FRAME_DONE once, so
        software cannot tell a merged interrupt from a lost frame.
@@ -351,7 +359,7 @@ it.
        sets ``fresh_line`` to the ``init_line`` in use at every frame end.
      - ``make test-top``: ``top_track_cut_steps`` (the step reads 0x4CDF,
        within 3% of 1.2), ``top_track_cut_fresh``; ``make test-tracker``;
-       ``make test-engine``; planted faults M80 to M82
+       ``make test-engine``; ``make mutants`` (rows M80 to M82)
    * - N21
      - A frame that loses beats to input overflow and has no later start of
        frame. The harness could not tell a block that had stopped from a
@@ -395,7 +403,8 @@ it.
      - R enters a two-entry register at the port and ``rready`` comes from
        flops (`Model memory traffic`, bursts).
      - ``make pnr`` (outside CI): 6,283 hold buffers in the fetch, within
-       the flow's own limit; ``make test-dma``; planted faults M83 to M85
+       the flow's own limit; ``make test-dma`` and ``make mutants`` (rows
+       M83 to M85)
    * - N25
      - Each unit was laid out against a port delay of 700 ps a side, so a
        path from a flop of one unit to a flop of another was not timed within
