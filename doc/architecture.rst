@@ -413,7 +413,7 @@ false path, because it sees the reset net before it is buffered.
 In ``make synth`` the whole block has 306,199 cells and 77,046 registers and
 meets 360 MHz by 13 ps by the layout estimate, on a path of the engine's sort
 from the coarse key to the sort key. The slack of every unit, synthesized as
-for its layout, is given in `Eggplant-BGS`, Layout. The denoise blender alone
+for its layout, is given in `Unit figures`_. The denoise blender alone
 (``make pnr``, synthesis step) has 44,341 cells, 10,950 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
 result input's delay of 700 ps to the window's job queue.
