@@ -16,8 +16,8 @@ not from the RTL.
    "Target", "Runs", "In CI"
    "``make formal``", "every task of `Unit results`_, and ``model_dma.bmc``,
    ``model_dma.short`` and the three k-induction tasks of `Fetch and
-   writeback together`_. Fails on any failed, undecided or unreached result",
-   "yes"
+   writeback together`_. Fails on any failed, undecided or unreached
+   result", "yes"
    "``make formal-known``", "``model_dma.pdr`` and ``model_dma.small_pdr``,
    each to its 300 s limit. Fails when either passes or ends other than
    undecided or on an assertion", "no"
@@ -474,80 +474,58 @@ fault checks.
 
 .. csv-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 28 32 40
 
-   "Fault (``formal-faults``)", "Change", "Task, failing assertion, clock"
-   "``model_fence_bypass``", "the fetch takes every fence as
-   open", "``short``, ``read_after_write``, 23"
-   "``model_read_repeat``", "each read burst after the first starts one beat
-   early", "``bmc``, ``read_in_order``, 16"
-   "``model_read_skip``", "each read burst after the first starts one beat
-   late", "``bmc``, ``read_in_order``, 16"
-   "``model_cut_keeps_records``", "a cut leaves the fetch's queue of records
-   toward the engine in place", "``short``, ``read_before_take``, 16"
-   "``model_write_skipped``", "a burst that ends a frame on a half beat is
-   passed on as a cut marker and never written", "``short``,
-   ``closed_after_writes``, 20"
-   "``model_write_last_addr``", "a burst closed at a frame end or a cut takes
-   the address of the beat after its last", "``bmc``, ``write_in_order``, 18"
-   "``model_close_repeats``", "the close pulse repeats while the fence is
-   closed", "``short``, ``closed_after_writes``, 1"
-   "``model_close_repeats_order``", "the same fault", "``order``,
-   ``frames_in_order``, 2"
-   "``model_fence_bypass_small``", "as
-   ``model_fence_bypass``", "``small_abc``, ``read_after_write``, 23"
-   "``model_read_repeat_small``", "as ``model_read_repeat``", "``small_abc``,
-   ``read_in_order`` and ``read_after_write``, 16"
-   "``model_write_skipped_small``", "as
-   ``model_write_skipped``", "``small_abc``, ``closed_after_writes``, 21"
-   "``model_start_before_cut``", "a start after a cut frame also takes effect
-   once that frame has issued its last read, without its cut", "``small_cut``,
-   ``read_after_cut``, 29"
-   "``model_queue_short``", "the burst queue holds a quarter of the entries
-   that the credits reserve", "``small_bounds``, ``burst_queue_room``, 18"
-   "``model_read_repeat_unbounded``, ``model_read_skip_unbounded``", "as
-   ``model_read_repeat`` and ``model_read_skip``", "``model_dma_read.order``,
-   helper ``pos_addr``, 10"
-   "``model_cut_keeps_records_unbounded``", "as
-   ``model_cut_keeps_records``", "``model_dma_read.order``, helper
-   ``records_owed``, 17"
-   "``model_start_before_cut_unbounded``", "as
-   ``model_start_before_cut``", "``model_dma_read.cut``, helper ``cut_seen``,
-   17"
-   "``model_stale_cut_unbounded``", "a start never forgets a cut it has seen
-   (Model memory traffic, Ordering rules, rule 12)", "``model_dma_read.cut``,
-   helper ``cut_seen``, 18"
-   "``model_queue_short_kind``", "as
-   ``model_queue_short``", "``model_dma_write.write``, ``burst_queue_room``
-   and ``inv_awq_pointers``, induction step"
-   "``model_write_skipped_kind``", "as
-   ``model_write_skipped``", "``model_dma_write.write``, ``inv_awq_end``,
-   induction step"
-   "``model_write_last_addr_kind``", "as
-   ``model_write_last_addr``", "``model_dma_write.write``, ``inv_awq_addr``,
-   induction step"
-   "``model_close_repeats_kind``", "as
-   ``model_close_repeats``", "``model_dma_write.write``,
-   ``closed_after_writes``, induction step"
-   "``model_queue_short_deep``", "as
-   ``model_queue_short``", "``model_dma_deep.burst_queue_room``, 18"
-   "``model_fence_bypass_bounds``", "as
-   ``model_fence_bypass``", "``small_bounds``, not caught in 36 cycles at the
-   1,800 s limit"
-   "``model_stale_cut``", "as ``model_stale_cut_unbounded``", "``small_cut``,
-   not caught in 41 cycles at the 1,800 s limit"
-   "``model_fence_bypass_deep``", "as
-   ``model_fence_bypass``", "``model_dma_deep.buffer_two_frames``, not caught
-   in 35 cycles at the 300 s limit"
-   "``model_start_before_cut_deep``", "as
-   ``model_start_before_cut``", "``model_dma_deep.read_after_cut``, not caught
-   in 31 cycles at the 300 s limit"
-   "``model_stale_cut_deep``", "as
-   ``model_stale_cut``", "``model_dma_deep.read_after_cut``, not caught in 39
+   "Fault and its copies", "Change", "Task, failing assertion and clock of
+   each copy"
+   "``model_fence_bypass``, ``_small``, ``_bounds``, ``_deep``", "the fetch
+   takes every fence as open", "``short``, ``read_after_write``, 23.
+   ``small_abc``, the same, 23. ``small_bounds``, not caught in 36 cycles at
+   the 1,800 s limit. ``model_dma_deep.buffer_two_frames``, not caught in 35
    cycles at the 300 s limit"
+   "``model_read_repeat``, ``_small``, ``_unbounded``", "each read burst after
+   the first starts one beat early", "``bmc``, ``read_in_order``, 16.
+   ``small_abc``, ``read_in_order`` and ``read_after_write``, 16.
+   ``model_dma_read.order``, helper ``pos_addr``, 10"
+   "``model_read_skip``, ``_unbounded``", "each read burst after the first
+   starts one beat late", "``bmc``, ``read_in_order``, 16.
+   ``model_dma_read.order``, helper ``pos_addr``, 10"
+   "``model_cut_keeps_records``, ``_unbounded``", "a cut leaves the fetch's
+   queue of records toward the engine in place", "``short``,
+   ``read_before_take``, 16. ``model_dma_read.order``, helper
+   ``records_owed``, 17"
+   "``model_write_skipped``, ``_small``, ``_kind``", "a burst that ends a
+   frame on a half beat is passed on as a cut marker and never
+   written", "``short``, ``closed_after_writes``, 20. ``small_abc``, the
+   same, 21. ``model_dma_write.write``, ``inv_awq_end``, induction step"
+   "``model_write_last_addr``, ``_kind``", "a burst closed at a frame end or a
+   cut takes the address of the beat after its last", "``bmc``,
+   ``write_in_order``, 18. ``model_dma_write.write``, ``inv_awq_addr``,
+   induction step"
+   "``model_close_repeats``, ``_order``, ``_kind``", "the close pulse repeats
+   while the fence is closed", "``short``, ``closed_after_writes``, 1.
+   ``order``, ``frames_in_order``, 2. ``model_dma_write.write``,
+   ``closed_after_writes``, induction step"
+   "``model_start_before_cut``, ``_unbounded``, ``_deep``", "a start after a
+   cut frame also takes effect once that frame has issued its last read,
+   without its cut", "``small_cut``, ``read_after_cut``, 29.
+   ``model_dma_read.cut``, helper ``cut_seen``, 17.
+   ``model_dma_deep.read_after_cut``, not caught in 31 cycles at the 300 s
+   limit"
+   "``model_stale_cut``, ``_unbounded``, ``_deep``", "a start never forgets a
+   cut it has seen (Model memory traffic, Ordering rules, rule
+   12)", "``small_cut``, not caught in 41 cycles at the 1,800 s limit.
+   ``model_dma_read.cut``, helper ``cut_seen``, 18.
+   ``model_dma_deep.read_after_cut``, not caught in 39 cycles at the 300 s
+   limit"
+   "``model_queue_short``, ``_kind``, ``_deep``", "the burst queue holds a
+   quarter of the entries that the credits reserve", "``small_bounds``,
+   ``burst_queue_room``, 18. ``model_dma_write.write``, ``burst_queue_room``
+   and ``inv_awq_pointers``, induction step.
+   ``model_dma_deep.burst_queue_room``, 18"
 
-``formal-faults`` therefore fails on the last five rows, and 38 of the 43
-rows of ``dv/formal/faults.txt`` make their task fail. A counterexample to
+``formal-faults`` therefore fails on the five rows not caught, and 38 of the
+43 rows of ``dv/formal/faults.txt`` make their task fail. A counterexample to
 ``buffer_two_frames`` needs three frames read and passed on, and one of
 ``model_stale_cut`` needs two cut frames before the third reads, so no fault
 shows that the bounded tasks would catch either. ``read_once`` and
