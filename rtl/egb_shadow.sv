@@ -11,9 +11,9 @@ module egb_shadow
     input  logic              rst_n,
     input  logic              res_shadow_valid,
     output logic              shadow_res_ready,
-    // position fields are counted here and the remaining result fields are not used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  egb_result_t       res_shadow_result,
+    // only the frame settings of the classifier are taken
+    /* verilator lint_off UNUSEDSIGNAL */
     input  egb_snap_t   [1:0] eng_snap,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              shadow_morph_valid,
@@ -30,6 +30,8 @@ module egb_shadow
   localparam logic [WORD_POS_W-1:0] WORD_POS_LAST = WORD_POS_W'(WORD_PIX - 1);
   localparam logic [COORD_W-1:0] WORD_LAST_COL = COORD_W'(WORD_PIX - 1);
   localparam egb_shadow_col_t COL_OUTSIDE = '{chroma_ok: 1'b1, default: '0};
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -52,6 +54,22 @@ module egb_shadow
     egb_shadow_cell_t lines;
   } step_t;
 
+  // frame settings, copied from the snapshot as a beat enters the skid buffer
+  typedef struct packed {
+    logic [COORD_W-1:0] width;
+    logic [COORD_W-1:0] height;
+    logic               color;
+    logic               enable;
+    logic [7:0]         ratio_lo;
+    logic [7:0]         ratio_hi;
+    logic [7:0]         chroma_limit;
+  } settings_t;
+
+  typedef struct packed {
+    settings_t   settings;
+    egb_result_t result;
+  } in_entry_t;
+
   // center pixel after the window columns
   typedef struct packed {
     egb_shadow_pos_t pos;
@@ -59,6 +77,21 @@ module egb_shadow
     logic            pad;
     logic            pair_ok;
   } center_t;
+
+  // input skid buffer
+  logic in_valid;
+  logic in_ready;
+  // position fields are counted here and the remaining result fields are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  egb_result_t in_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+  settings_t in_settings;
+  /* verilator lint_off UNUSEDSIGNAL */
+  egb_cfg_t push_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  in_entry_t in_push;
+  in_entry_t in_head;
+  logic [SKID_COUNT_W-1:0] in_count;
 
   // frame settings
   logic [COORD_W-1:0] last_x_q;
@@ -170,15 +203,48 @@ module egb_shadow
   logic [OUT_COUNT_W-1:0] out_count;
   logic out_take;
 
+  // input skid buffer, so the ready toward the chain entry leaves the count flops
+  assign push_cfg = eng_snap[res_shadow_result.parity].cfg;
+  assign in_push = '{
+          settings: '{
+              width: push_cfg.width,
+              height: push_cfg.height,
+              color: push_cfg.color,
+              enable: push_cfg.shadow_en,
+              ratio_lo: push_cfg.shadow_lo,
+              ratio_hi: push_cfg.shadow_hi,
+              chroma_limit: push_cfg.shadow_chroma
+          },
+          result: res_shadow_result
+      };
+
+  egb_fifo #(
+      .WIDTH($bits(in_entry_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_in (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(res_shadow_valid),
+      .push_ready(shadow_res_ready),
+      .push_data (in_push),
+      .pop_valid (in_valid),
+      .pop_ready (in_ready),
+      .pop_data  (in_head),
+      .count     (in_count)
+  );
+
+  assign in_result = in_head.result;
+  assign in_settings = in_head.settings;
+
   // issue conditions
   assign credit = (pending_q < OUT_COUNT_W'(OUT_DEPTH));
   assign in_pixel_ok = credit && (queue_count_q != '0)
       && ((state_q == ST_FRAME) || ((state_q == ST_IDLE) && pipe_empty_q));
   assign in_cut_ok = credit && ((state_q == ST_FRAME) || (state_q == ST_IDLE));
-  assign shadow_res_ready = res_shadow_result.cut ? in_cut_ok : in_pixel_ok;
+  assign in_ready = in_result.cut ? in_cut_ok : in_pixel_ok;
 
-  assign issue_pixel = res_shadow_valid && !res_shadow_result.cut && in_pixel_ok;
-  assign issue_cut = res_shadow_valid && res_shadow_result.cut && in_cut_ok;
+  assign issue_pixel = in_valid && !in_result.cut && in_pixel_ok;
+  assign issue_cut = in_valid && in_result.cut && in_cut_ok;
   assign issue_drain = (state_q == ST_DRAIN) && credit && (queue_count_q != '0);
   assign issue_flush = (state_q == ST_FLUSH) && credit;
   assign issue_step = issue_pixel || issue_drain;
@@ -231,10 +297,10 @@ module egb_shadow
     step_d = '0;
     if (issue_cut) begin
       step_d.pos.cut = 1'b1;
-      step_d.pos.parity = res_shadow_result.parity;
+      step_d.pos.parity = in_result.parity;
     end else begin
       step_d.first = (col_q == '0);
-      step_d.pos.parity = frame_start ? res_shadow_result.parity : parity_q;
+      step_d.pos.parity = frame_start ? in_result.parity : parity_q;
       step_d.pos.emit = (col_q != '0) ? line_ge1_q : line_ge2_q;
       step_d.pos.sof = (col_q != '0) && (col_prev_q == '0) && line_ge1_q && !line_ge2_q;
       step_d.pos.eol = (col_q == '0);
@@ -245,14 +311,14 @@ module egb_shadow
       step_d.wr.word_end = word_end;
       step_d.wr.pos = pos_q;
       step_d.wr.word = word_q;
-      if (issue_pixel && !res_shadow_result.pad) begin
-        step_d.bottom_luma = res_shadow_result.luma;
-        step_d.bottom_mu   = res_shadow_result.mu_rank0;
-        step_d.bottom_fg   = res_shadow_result.fg;
+      if (issue_pixel && !in_result.pad) begin
+        step_d.bottom_luma = in_result.luma;
+        step_d.bottom_mu   = in_result.mu_rank0;
+        step_d.bottom_fg   = in_result.fg;
       end
-      step_d.bottom_pad = issue_pixel && res_shadow_result.pad;
-      step_d.bottom_chroma = res_shadow_result.chroma;
-      step_d.bottom_cmu = col_q[0] ? res_shadow_result.cmu_cr : res_shadow_result.cmu_cb;
+      step_d.bottom_pad = issue_pixel && in_result.pad;
+      step_d.bottom_chroma = in_result.chroma;
+      step_d.bottom_cmu = col_q[0] ? in_result.cmu_cr : in_result.cmu_cb;
       step_d.lines.chroma_ok = 1'b1;
       if (issue_step && line_ge2_q) begin
         step_d.lines.top_luma = word_cell.top_luma;
@@ -282,14 +348,14 @@ module egb_shadow
       ratio_hi_q <= '0;
       chroma_limit_q <= '0;
     end else if (frame_start) begin
-      last_x_q <= eng_snap[res_shadow_result.parity].cfg.width - 1'b1;
-      last_line_q <= eng_snap[res_shadow_result.parity].cfg.height - 1'b1;
-      parity_q <= res_shadow_result.parity;
-      color_q <= eng_snap[res_shadow_result.parity].cfg.color;
-      enable_q <= eng_snap[res_shadow_result.parity].cfg.shadow_en;
-      ratio_lo_q <= eng_snap[res_shadow_result.parity].cfg.shadow_lo;
-      ratio_hi_q <= eng_snap[res_shadow_result.parity].cfg.shadow_hi;
-      chroma_limit_q <= eng_snap[res_shadow_result.parity].cfg.shadow_chroma;
+      last_x_q <= in_settings.width - 1'b1;
+      last_line_q <= in_settings.height - 1'b1;
+      parity_q <= in_result.parity;
+      color_q <= in_settings.color;
+      enable_q <= in_settings.enable;
+      ratio_lo_q <= in_settings.ratio_lo;
+      ratio_hi_q <= in_settings.ratio_hi;
+      chroma_limit_q <= in_settings.chroma_limit;
     end
   end
 
@@ -561,6 +627,6 @@ module egb_shadow
 
   assign out_take = shadow_morph_valid && morph_shadow_ready;
 
-  assign shadow_idle = (state_q == ST_IDLE) && pipe_empty_q && (pending_q == '0) && (out_count == '0);
+  assign shadow_idle = (in_count == '0) && (state_q == ST_IDLE) && pipe_empty_q && (pending_q == '0) && (out_count == '0);
 
 endmodule

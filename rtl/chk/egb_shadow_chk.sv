@@ -3,28 +3,34 @@
 module egb_shadow_chk
   import egb_pkg::*;
 #(
-    parameter int unsigned RAM_DEPTH   = 768,
-    parameter int unsigned ADDR_W      = 10,
-    parameter int unsigned OUT_DEPTH   = 16,
-    parameter int unsigned OUT_COUNT_W = 5
+    parameter int unsigned RAM_DEPTH    = 768,
+    parameter int unsigned ADDR_W       = 10,
+    parameter int unsigned OUT_DEPTH    = 16,
+    parameter int unsigned OUT_COUNT_W  = 5,
+    parameter int unsigned SKID_DEPTH   = 2,
+    parameter int unsigned SKID_COUNT_W = 2
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          res_shadow_valid,
-    input logic                          shadow_res_ready,
-    input egb_result_t                   res_shadow_result,
-    input egb_snap_t   [            1:0] eng_snap,
-    input logic                          shadow_morph_valid,
-    input logic                          morph_shadow_ready,
-    input egb_class_t                    shadow_morph_pix,
-    input logic                          shadow_idle,
-    input logic                          ram_req,
-    input logic                          wr_valid_q,
-    input logic        [     ADDR_W-1:0] ram_addr,
-    input logic                          out_push,
-    input logic                          out_push_ready,
-    input logic        [            1:0] queue_count_q,
-    input logic        [OUT_COUNT_W-1:0] pending_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           res_shadow_valid,
+    input logic                           shadow_res_ready,
+    input egb_result_t                    res_shadow_result,
+    input egb_snap_t   [             1:0] eng_snap,
+    input logic                           shadow_morph_valid,
+    input logic                           morph_shadow_ready,
+    input egb_class_t                     shadow_morph_pix,
+    input logic                           shadow_idle,
+    input logic                           ram_req,
+    input logic                           wr_valid_q,
+    input logic        [      ADDR_W-1:0] ram_addr,
+    input logic                           out_push,
+    input logic                           out_push_ready,
+    input logic        [             1:0] queue_count_q,
+    input logic        [ OUT_COUNT_W-1:0] pending_q,
+    input logic                           in_valid,
+    input logic                           in_ready,
+    input egb_result_t                    in_result,
+    input logic        [SKID_COUNT_W-1:0] in_count
 );
 
   localparam int unsigned FRAMES = 8;
@@ -38,6 +44,7 @@ module egb_shadow_chk
   logic in_take;
   logic out_take;
   logic in_frame_enter;
+  logic [SKID_COUNT_W-1:0] in_count_model_q;
 
   // frames between the two ports, in order
   frame_t frame_q[FRAMES];
@@ -140,8 +147,32 @@ module egb_shadow_chk
   ))
   else $error("output beat changed before it was taken");
 
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !shadow_morph_valid && !shadow_res_ready)
-  else $error("valid or ready in reset");
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !shadow_morph_valid && (in_count == '0))
+  else $error("valid or beat held in reset");
+
+  // input skid buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_model_q <= '0;
+    end else begin
+      in_count_model_q <= in_count_model_q + SKID_COUNT_W'(res_shadow_valid && shadow_res_ready)
+          - SKID_COUNT_W'(in_valid && in_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_count <= SKID_COUNT_W'(SKID_DEPTH)) && (in_count == in_count_model_q))
+  else $error("input skid buffer overflow or count differs from beats in and out");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shadow_res_ready == (in_count != SKID_COUNT_W'(SKID_DEPTH))) && (in_valid == (in_count != '0)))
+  else $error("input ready or valid not formed from the skid buffer count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_result
+  ))
+  else $error("input skid buffer head changed before it was taken");
 
   // input framing as the engine issues it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,8 +249,10 @@ module egb_shadow_chk
 endmodule
 
 bind egb_shadow egb_shadow_chk #(
-    .RAM_DEPTH  (RAM_DEPTH),
-    .ADDR_W     (ADDR_W),
-    .OUT_DEPTH  (OUT_DEPTH),
-    .OUT_COUNT_W(OUT_COUNT_W)
+    .RAM_DEPTH   (RAM_DEPTH),
+    .ADDR_W      (ADDR_W),
+    .OUT_DEPTH   (OUT_DEPTH),
+    .OUT_COUNT_W (OUT_COUNT_W),
+    .SKID_DEPTH  (SKID_DEPTH),
+    .SKID_COUNT_W(SKID_COUNT_W)
 ) u_shadow_chk (.*);
