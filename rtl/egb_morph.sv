@@ -11,10 +11,9 @@ module egb_morph
     input  logic                rst_n,
     input  logic                cls_morph_valid,
     output logic                morph_cls_ready,
-    // the position fields are counted here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  egb_class_t          cls_morph_pix,
-    // only the width and the structuring element size are taken
+    // only the width, the height and the structuring element size are taken
+    /* verilator lint_off UNUSEDSIGNAL */
     input  egb_snap_t     [1:0] eng_snap,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                morph_stats_valid,
@@ -29,6 +28,36 @@ module egb_morph
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned WORD_W = $bits(egb_morph_word_t);
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  // input skid buffer
+  logic in_valid;
+  logic in_ready;
+  // the position fields are counted here
+  /* verilator lint_off UNUSEDSIGNAL */
+  egb_class_t in_pix;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SKID_COUNT_W-1:0] in_count;
+
+  // frame settings, copied from the snapshot as a beat enters the skid buffer
+  typedef struct packed {
+    logic               size5;
+    logic [COORD_W-1:0] width;
+    logic [COORD_W-1:0] height;
+  } settings_t;
+
+  typedef struct packed {
+    settings_t  settings;
+    egb_class_t pix;
+  } in_entry_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  egb_cfg_t push_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  in_entry_t in_push;
+  in_entry_t in_head;
+  settings_t in_settings;
 
   // word assembly
   logic in_take;
@@ -73,32 +102,60 @@ module egb_morph
   egb_mask_pix_t pix_d;
   logic pix_free;
 
+  // input skid buffer, so the ready toward the classifier leaves the count flops
+  assign push_cfg = eng_snap[cls_morph_pix.parity].cfg;
+  assign in_push = '{
+          settings: '{
+              size5: push_cfg.morph_5x5,
+              width: push_cfg.width,
+              height: push_cfg.height
+          },
+          pix: cls_morph_pix
+      };
+
+  egb_fifo #(
+      .WIDTH($bits(in_entry_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_in (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cls_morph_valid),
+      .push_ready(morph_cls_ready),
+      .push_data (in_push),
+      .pop_valid (in_valid),
+      .pop_ready (in_ready),
+      .pop_data  (in_head),
+      .count     (in_count)
+  );
+
+  assign in_pix = in_head.pix;
+  assign in_settings = in_head.settings;
+
   // input beats
-  assign in_word_done = cls_morph_pix.cut || cls_morph_pix.eol
-      || (cls_morph_pix.x[WORD_SHIFT-1:0] == '1);
-  assign morph_cls_ready = !pend_valid_q || pass_ready[0] || !in_word_done;
-  assign in_take = cls_morph_valid && morph_cls_ready;
-  assign in_bit = cls_morph_pix.fg && !cls_morph_pix.shadow && !cls_morph_pix.pad;
-  assign in_shadow = cls_morph_pix.shadow && !cls_morph_pix.pad;
+  assign in_word_done = in_pix.cut || in_pix.eol || (in_pix.x[WORD_SHIFT-1:0] == '1);
+  assign in_ready = !pend_valid_q || pass_ready[0] || !in_word_done;
+  assign in_take = in_valid && in_ready;
+  assign in_bit = in_pix.fg && !in_pix.shadow && !in_pix.pad;
+  assign in_shadow = in_pix.shadow && !in_pix.pad;
 
   always_comb begin
-    asm_bits_d = (cls_morph_pix.x[WORD_SHIFT-1:0] == '0) ? '0 : asm_bits_q;
-    asm_bits_d[cls_morph_pix.x[WORD_SHIFT-1:0]] = in_bit;
-    asm_shadow_d = (cls_morph_pix.x[WORD_SHIFT-1:0] == '0) ? '0 : asm_shadow_q;
-    asm_shadow_d[cls_morph_pix.x[WORD_SHIFT-1:0]] = in_shadow;
+    asm_bits_d = (in_pix.x[WORD_SHIFT-1:0] == '0) ? '0 : asm_bits_q;
+    asm_bits_d[in_pix.x[WORD_SHIFT-1:0]] = in_bit;
+    asm_shadow_d = (in_pix.x[WORD_SHIFT-1:0] == '0) ? '0 : asm_shadow_q;
+    asm_shadow_d[in_pix.x[WORD_SHIFT-1:0]] = in_shadow;
   end
 
   // frame settings
   always_ff @(posedge clk) begin
-    if (in_take && cls_morph_pix.sof) begin
-      frame_size5_q <= eng_snap[cls_morph_pix.parity].cfg.morph_5x5;
-      frame_last_x_q <= eng_snap[cls_morph_pix.parity].cfg.width - 1'b1;
-      frame_last_line_q <= eng_snap[cls_morph_pix.parity].cfg.height - 1'b1;
+    if (in_take && in_pix.sof) begin
+      frame_size5_q <= in_settings.size5;
+      frame_last_x_q <= in_settings.width - 1'b1;
+      frame_last_line_q <= in_settings.height - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_take && !cls_morph_pix.cut) begin
+    if (in_take && !in_pix.cut) begin
       asm_bits_q   <= asm_bits_d;
       asm_shadow_q <= asm_shadow_d;
     end
@@ -123,16 +180,16 @@ module egb_morph
   always_ff @(posedge clk) begin
     if (in_take && in_word_done) begin
       pend_word_q <= '0;
-      pend_word_q.cut <= cls_morph_pix.cut;
-      pend_word_q.row.parity <= cls_morph_pix.parity;
-      if (!cls_morph_pix.cut) begin
-        pend_word_q.row.first <= (cls_morph_pix.line == '0);
-        pend_word_q.row.last <= (cls_morph_pix.line == frame_last_line_q);
+      pend_word_q.cut <= in_pix.cut;
+      pend_word_q.row.parity <= in_pix.parity;
+      if (!in_pix.cut) begin
+        pend_word_q.row.first <= (in_pix.line == '0);
+        pend_word_q.row.last <= (in_pix.line == frame_last_line_q);
         pend_word_q.row.size5 <= frame_size5_q;
-        pend_word_q.row.line <= cls_morph_pix.line;
+        pend_word_q.row.line <= in_pix.line;
         pend_word_q.row.last_word <= frame_last_x_q[COORD_W-1:WORD_SHIFT];
         pend_word_q.row.last_bit <= frame_last_x_q[WORD_SHIFT-1:0];
-        pend_word_q.word <= cls_morph_pix.x[COORD_W-1:WORD_SHIFT];
+        pend_word_q.word <= in_pix.x[COORD_W-1:WORD_SHIFT];
         pend_word_q.shadow <= asm_shadow_d;
         pend_word_q.bits <= asm_bits_d;
       end
@@ -264,7 +321,7 @@ module egb_morph
   assign morph_stats_valid = pix_valid_q;
   assign morph_stats_pix = pix_q;
 
-  assign morph_idle = !asm_open_q && !pend_valid_q && (&pass_idle) && (out_count == '0)
+  assign morph_idle = (in_count == '0) && !asm_open_q && !pend_valid_q && (&pass_idle) && (out_count == '0)
       && !ser_valid_q && !pix_valid_q;
 
 endmodule

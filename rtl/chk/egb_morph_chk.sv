@@ -6,24 +6,30 @@ module egb_morph_chk
 #(
     parameter int unsigned PASSES    = 4,
     parameter int unsigned RAM_DEPTH = 60,
-    parameter int unsigned ADDR_W    = 6
+    parameter int unsigned ADDR_W    = 6,
+    parameter int unsigned SKID_DEPTH   = 2,
+    parameter int unsigned SKID_COUNT_W = 2
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         cls_morph_valid,
-    input logic                         morph_cls_ready,
-    input egb_class_t                   cls_morph_pix,
-    input egb_snap_t       [       1:0] eng_snap,
-    input logic                         morph_stats_valid,
-    input logic                         stats_morph_ready,
-    input egb_mask_pix_t                morph_stats_pix,
-    input logic                         morph_idle,
-    input logic            [  PASSES:0] pass_valid,
-    input logic            [  PASSES:0] pass_ready,
-    input egb_morph_word_t [  PASSES:0] pass_word,
-    input logic            [PASSES-1:0] pass_ram_req,
-    input logic            [PASSES-1:0] pass_ram_write,
-    input logic            [ADDR_W-1:0] pass_ram_addr    [PASSES]
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               cls_morph_valid,
+    input logic                               morph_cls_ready,
+    input egb_class_t                         cls_morph_pix,
+    input egb_snap_t       [             1:0] eng_snap,
+    input logic                               morph_stats_valid,
+    input logic                               stats_morph_ready,
+    input egb_mask_pix_t                      morph_stats_pix,
+    input logic                               morph_idle,
+    input logic            [        PASSES:0] pass_valid,
+    input logic            [        PASSES:0] pass_ready,
+    input egb_morph_word_t [        PASSES:0] pass_word,
+    input logic            [      PASSES-1:0] pass_ram_req,
+    input logic            [      PASSES-1:0] pass_ram_write,
+    input logic            [      ADDR_W-1:0] pass_ram_addr    [PASSES],
+    input logic                               in_valid,
+    input logic                               in_ready,
+    input egb_class_t                         in_pix,
+    input logic            [SKID_COUNT_W-1:0] in_count
 );
 
   localparam int unsigned FRAMES = 8;
@@ -38,6 +44,7 @@ module egb_morph_chk
 
   logic in_take;
   logic in_frame_enter;
+  logic [SKID_COUNT_W-1:0] in_count_model_q;
   logic out_take;
 
   // frames between the two ports, in order
@@ -127,8 +134,32 @@ module egb_morph_chk
   ))
   else $error("output beat changed before it was taken");
 
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !morph_stats_valid)
-  else $error("output valid in reset");
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !morph_stats_valid && (in_count == '0))
+  else $error("output valid or input beat held in reset");
+
+  // input skid buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_model_q <= '0;
+    end else begin
+      in_count_model_q <= in_count_model_q + SKID_COUNT_W'(cls_morph_valid && morph_cls_ready)
+          - SKID_COUNT_W'(in_valid && in_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_count <= SKID_COUNT_W'(SKID_DEPTH)) && (in_count == in_count_model_q))
+  else $error("input skid buffer overflow or count differs from beats in and out");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (morph_cls_ready == (in_count != SKID_COUNT_W'(SKID_DEPTH))) && (in_valid == (in_count != '0)))
+  else $error("input ready or valid not formed from the skid buffer count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_pix
+  ))
+  else $error("input skid buffer head changed before it was taken");
 
   for (genvar stage = 0; stage <= PASSES; stage++) begin : g_stage
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,5 +262,7 @@ endmodule
 bind egb_morph egb_morph_chk #(
     .PASSES   (PASSES),
     .RAM_DEPTH(RAM_DEPTH),
-    .ADDR_W   (ADDR_W)
+    .ADDR_W   (ADDR_W),
+    .SKID_DEPTH  (SKID_DEPTH),
+    .SKID_COUNT_W(SKID_COUNT_W)
 ) u_morph_chk (.*);
