@@ -51,10 +51,16 @@ module egb_stats
   localparam int unsigned SLOT_W = $clog2(MASK_PIX_PER_WORD);
   localparam int unsigned STRIDE_W = 16 - $clog2(MASK_WORD_BYTES);
   localparam int unsigned PENDING_W = 3;
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
   // input stage
-  logic in_valid_q;
-  egb_mask_pix_t in_q;
+  logic in_valid;
+  egb_mask_pix_t in_pix;
+  // only the bound checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SKID_COUNT_W-1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic move;
   logic pix_move;
   // only the bases, the stride and the zones are read
@@ -109,44 +115,44 @@ module egb_stats
 
   // input stage
   // A beat waits here until its word can be queued and the tile row it counts
-  // into is no longer being written out.
-  assign stats_morph_ready = !in_valid_q || move;
+  // into is no longer being written out. The stage is a two-entry skid buffer,
+  // so the ready toward the mask fork leaves the count flops.
+  egb_fifo #(
+      .WIDTH($bits(egb_mask_pix_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_in (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(morph_stats_valid),
+      .push_ready(stats_morph_ready),
+      .push_data (morph_stats_pix),
+      .pop_valid (in_valid),
+      .pop_ready (move),
+      .pop_data  (in_pix),
+      .count     (in_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-    end else if (stats_morph_ready) begin
-      in_valid_q <= morph_stats_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stats_morph_ready && morph_stats_valid) begin
-      in_q <= morph_stats_pix;
-    end
-  end
-
-  assign slot = in_q.x[SLOT_W-1:0];
-  assign tile_col = in_q.x[COORD_W-1:TILE_SHIFT];
-  assign fg = (in_q.cls == CLASS_FG);
-  assign wants_word = in_q.cut ? line_open_q : (in_q.eol || (slot == '1));
-  assign tile_block = tile_busy && (in_q.cut || in_q.sof || in_q.eol ||
+  assign slot = in_pix.x[SLOT_W-1:0];
+  assign tile_col = in_pix.x[COORD_W-1:TILE_SHIFT];
+  assign fg = (in_pix.cls == CLASS_FG);
+  assign wants_word = in_pix.cut ? line_open_q : (in_pix.eol || (slot == '1));
+  assign tile_block = tile_busy && (in_pix.cut || in_pix.sof || in_pix.eol ||
       (tile_col[TILE_COL_W-1:ENTRY_SHIFT] >= tile_word_q));
-  assign move = in_valid_q && !tile_block && (!wants_word || (mw_stats_ready && !tile_busy));
-  assign pix_move = move && !in_q.cut;
+  assign move = in_valid && !tile_block && (!wants_word || (mw_stats_ready && !tile_busy));
+  assign pix_move = move && !in_pix.cut;
 
   // frame settings, taken with the first pixel
-  assign in_cfg = eng_snap[in_q.parity].cfg;
-  assign mask_base = in_q.parity ? in_cfg.mask_base1[MASK_ADDR_W-1-:MASK_WORD_ADDR_W] :
+  assign in_cfg = eng_snap[in_pix.parity].cfg;
+  assign mask_base = in_pix.parity ? in_cfg.mask_base1[MASK_ADDR_W-1-:MASK_WORD_ADDR_W] :
       in_cfg.mask_base0[MASK_ADDR_W-1-:MASK_WORD_ADDR_W];
-  assign tile_base = in_q.parity ? in_cfg.tile_base1[MASK_ADDR_W-1-:MASK_WORD_ADDR_W] :
+  assign tile_base = in_pix.parity ? in_cfg.tile_base1[MASK_ADDR_W-1-:MASK_WORD_ADDR_W] :
       in_cfg.tile_base0[MASK_ADDR_W-1-:MASK_WORD_ADDR_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stride_q <= '0;
       zone_q   <= '0;
-    end else if (pix_move && in_q.sof) begin
+    end else if (pix_move && in_pix.sof) begin
       stride_q <= in_cfg.mask_stride[15-:STRIDE_W];
       zone_q   <= in_cfg.zone;
     end
@@ -154,8 +160,8 @@ module egb_stats
 
   // mask packing
   always_comb begin
-    acc_next = in_q.sof ? '0 : acc_q;
-    acc_next[CLASS_W*slot+:CLASS_W] = in_q.cls;
+    acc_next = in_pix.sof ? '0 : acc_q;
+    acc_next[CLASS_W*slot+:CLASS_W] = in_pix.cls;
   end
 
   assign line_addr_next = line_addr_q + MASK_WORD_ADDR_W'(stride_q);
@@ -168,13 +174,13 @@ module egb_stats
       line_open_q <= 1'b0;
       acc_open_q <= 1'b0;
     end else if (move) begin
-      acc_q <= (in_q.cut || wants_word) ? '0 : acc_next;
-      line_open_q <= !in_q.cut && !in_q.eol;
-      acc_open_q <= !in_q.cut && !wants_word;
-      if (pix_move && in_q.sof) begin
+      acc_q <= (in_pix.cut || wants_word) ? '0 : acc_next;
+      line_open_q <= !in_pix.cut && !in_pix.eol;
+      acc_open_q <= !in_pix.cut && !wants_word;
+      if (pix_move && in_pix.sof) begin
         word_addr_q <= mask_base;
         line_addr_q <= mask_base;
-      end else if (pix_move && in_q.eol) begin
+      end else if (pix_move && in_pix.eol) begin
         word_addr_q <= line_addr_next;
         line_addr_q <= line_addr_next;
       end else if (pix_move && wants_word) begin
@@ -212,8 +218,8 @@ module egb_stats
   end
 
   // tile row and frame end sequencing
-  assign tile_row_end = in_q.cut ? tile_row_open_q :
-      (in_q.eol && (in_q.eof || (in_q.line[TILE_SHIFT-1:0] == '1)));
+  assign tile_row_end = in_pix.cut ? tile_row_open_q :
+      (in_pix.eol && (in_pix.eof || (in_pix.line[TILE_SHIFT-1:0] == '1)));
   assign tile_busy = tile_rows_q || tile_mark_q;
   assign tile_push = tile_busy && mw_stats_ready;
 
@@ -239,13 +245,13 @@ module egb_stats
       end
 
       if (move) begin
-        tile_row_open_q <= !tile_row_end && !in_q.cut;
-        if (tile_row_end || in_q.cut) begin
+        tile_row_open_q <= !tile_row_end && !in_pix.cut;
+        if (tile_row_end || in_pix.cut) begin
           tile_rows_q <= tile_row_end;
-          tile_mark_q <= in_q.cut || in_q.eof;
+          tile_mark_q <= in_pix.cut || in_pix.eof;
           tile_word_q <= '0;
         end
-        if (pix_move && in_q.sof) begin
+        if (pix_move && in_pix.sof) begin
           tile_row_addr_q <= tile_base;
         end
       end
@@ -264,10 +270,10 @@ module egb_stats
     end else begin
       // a cut right after a full word only closes the line's open burst
       stats_mw_valid = move && wants_word;
-      stats_mw_word.flush = in_q.cut && !acc_open_q;
-      stats_mw_word.last = in_q.cut || in_q.eol;
+      stats_mw_word.flush = in_pix.cut && !acc_open_q;
+      stats_mw_word.last = in_pix.cut || in_pix.eol;
       stats_mw_word.addr = word_addr_q;
-      stats_mw_word.data = in_q.cut ? acc_q : acc_next;
+      stats_mw_word.data = in_pix.cut ? acc_q : acc_next;
     end
   end
 
@@ -315,9 +321,9 @@ module egb_stats
       frame_open_q <= 1'b0;
       stats_gate_start <= 1'b0;
     end else begin
-      stats_gate_start <= move && (in_q.sof || (in_q.cut && !frame_open_q));
+      stats_gate_start <= move && (in_pix.sof || (in_pix.cut && !frame_open_q));
       if (move) begin
-        frame_open_q <= !in_q.cut && !in_q.eof;
+        frame_open_q <= !in_pix.cut && !in_pix.eof;
       end
     end
   end
@@ -327,11 +333,11 @@ module egb_stats
       .clk                  (clk),
       .rst_n                (rst_n),
       .pix_valid            (pix_move),
-      .pix_sof              (in_q.sof),
-      .pix_eof              (in_q.eof),
+      .pix_sof              (in_pix.sof),
+      .pix_eof              (in_pix.eof),
       .pix_fg               (fg),
-      .pix_x                (in_q.x),
-      .pix_line             (in_q.line),
+      .pix_x                (in_pix.x),
+      .pix_line             (in_pix.line),
       .zone                 (zone_q),
       .stats_regs_zone_valid(stats_regs_zone_valid),
       .stats_regs_zone_count(stats_regs_zone_count),

@@ -3,27 +3,35 @@
 module egb_stats_chk
   import egb_pkg::*;
   import egb_stats_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           morph_stats_valid,
-    input logic                           stats_morph_ready,
-    input egb_mask_pix_t                  morph_stats_pix,
-    input egb_snap_t     [           1:0] eng_snap,
-    input logic                           stats_regs_zone_valid,
-    input logic          [ZONE_REG_W-1:0] stats_regs_zone_frame,
-    input logic                           wb_stats_closed,
-    input logic                           mw_stats_frame_done,
-    input logic          [           2:0] wb_pending_q,
-    input logic          [           2:0] mw_pending_q,
-    input logic                           tile_rows_q,
-    input logic                           pix_move,
-    input logic          [           5:0] tile_col,
-    input logic          [           2:0] tile_word_q,
-    input logic                           fg
+#(
+    parameter int unsigned SKID_DEPTH   = 2,
+    parameter int unsigned SKID_COUNT_W = 2
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             morph_stats_valid,
+    input logic                             stats_morph_ready,
+    input egb_mask_pix_t                    morph_stats_pix,
+    input egb_snap_t     [             1:0] eng_snap,
+    input logic                             stats_regs_zone_valid,
+    input logic          [  ZONE_REG_W-1:0] stats_regs_zone_frame,
+    input logic                             wb_stats_closed,
+    input logic                             mw_stats_frame_done,
+    input logic          [             2:0] wb_pending_q,
+    input logic          [             2:0] mw_pending_q,
+    input logic                             tile_rows_q,
+    input logic                             pix_move,
+    input logic          [             5:0] tile_col,
+    input logic          [             2:0] tile_word_q,
+    input logic                             fg,
+    input logic                             in_valid,
+    input logic                             move,
+    input egb_mask_pix_t                    in_pix,
+    input logic          [SKID_COUNT_W-1:0] in_count
 );
 
   logic in_fire;
+  logic [SKID_COUNT_W-1:0] in_count_model_q;
   logic frame_open_q;
   logic [COORD_W-1:0] next_x_q;
   logic [COORD_W-1:0] next_line_q;
@@ -65,6 +73,32 @@ module egb_stats_chk
       morph_stats_pix
   ))
   else $error("mask beat dropped or changed before it was taken");
+
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> (in_count == '0))
+  else $error("input beat held in reset");
+
+  // input skid buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_model_q <= '0;
+    end else begin
+      in_count_model_q <= in_count_model_q + SKID_COUNT_W'(morph_stats_valid && stats_morph_ready)
+          - SKID_COUNT_W'(in_valid && move);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_count <= SKID_COUNT_W'(SKID_DEPTH)) && (in_count == in_count_model_q))
+  else $error("input skid buffer overflow or count differs from beats in and out");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stats_morph_ready == (in_count != SKID_COUNT_W'(SKID_DEPTH))) && (in_valid == (in_count != '0)))
+  else $error("input ready or valid not formed from the skid buffer count");
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !move |=> in_valid && $stable(
+      in_pix
+  ))
+  else $error("input skid buffer head changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       in_fire && morph_stats_pix.sof |-> !frame_open_q && !morph_stats_pix.cut &&
@@ -119,4 +153,7 @@ module egb_stats_chk
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind egb_stats egb_stats_chk u_stats_chk (.*);
+bind egb_stats egb_stats_chk #(
+    .SKID_DEPTH  (SKID_DEPTH),
+    .SKID_COUNT_W(SKID_COUNT_W)
+) u_stats_chk (.*);
