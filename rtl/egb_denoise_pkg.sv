@@ -81,6 +81,14 @@ package egb_denoise_pkg;
     return quotient;
   endfunction
 
+  // frame settings, copied from the snapshot as a result enters the skid buffer
+  typedef struct packed {
+    logic [COORD_W-1:0]    width;
+    logic [COORD_W-1:0]    height;
+    logic                  color;
+    logic [STRENGTH_W-1:0] strength;
+  } egb_denoise_settings_t;
+
   // delay line entry, padding with elig marks the end of a cut frame
   typedef struct packed {
     logic             pad;

@@ -9,22 +9,21 @@ module egb_denoise_window
     parameter int unsigned DELAY_DEPTH = 9 * MAX_WIDTH,
     localparam int unsigned DELAY_COUNT_W = $clog2(DELAY_DEPTH + 1)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  res_denoise_valid,
-    output logic                                  denoise_res_ready,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      res_denoise_valid,
+    output logic                                      denoise_res_ready,
     // position, zone and class fields are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  egb_result_t                           res_denoise_result,
-    input  egb_snap_t         [              1:0] eng_snap,
+    input  egb_result_t                               res_denoise_result,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              [DELAY_COUNT_W-1:0] delay_count,
-    output logic                                  window_delay_valid,
-    output egb_denoise_cand_t                     window_delay_cand,
-    output logic              [      COORD_W-1:0] window_delay_x,
-    output logic              [      COORD_W-1:0] window_delay_line,
-    output logic                                  window_idle,
-    output logic                                  denoise_gate_start
+    input  egb_denoise_settings_t                     res_settings,
+    input  logic                  [DELAY_COUNT_W-1:0] delay_count,
+    output logic                                      window_delay_valid,
+    output egb_denoise_cand_t                         window_delay_cand,
+    output logic                  [      COORD_W-1:0] window_delay_x,
+    output logic                  [      COORD_W-1:0] window_delay_line,
+    output logic                                      window_idle
 );
 
   localparam int unsigned RAM_DEPTH = (MAX_WIDTH + 1) / 2;
@@ -177,7 +176,7 @@ module egb_denoise_window
   /* verilator lint_on UNUSEDSIGNAL */
 
   // frame settings
-  assign strength_index = eng_snap[res_denoise_result.parity].cfg.denoise_strength;
+  assign strength_index = res_settings.strength;
 
   egb_denoise_rom_strength u_strength (
       .rom_index(strength_index),
@@ -196,21 +195,12 @@ module egb_denoise_window
       strength_inv_q <= Q8_ONE;
       thresh_q <= '0;
     end else if (frame_start) begin
-      last_col_q <= (eng_snap[res_denoise_result.parity].cfg.width >> 1) - 1'b1;
-      last_line_q <= eng_snap[res_denoise_result.parity].cfg.height - 1'b1;
-      color_q <= eng_snap[res_denoise_result.parity].cfg.color;
+      last_col_q <= (res_settings.width >> 1) - 1'b1;
+      last_line_q <= res_settings.height - 1'b1;
+      color_q <= res_settings.color;
       strength_q <= strength_rom;
       strength_inv_q <= Q8_ONE - strength_rom;
       thresh_q <= {strength_index, 1'b0};
-    end
-  end
-
-  // snapshot slot released
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      denoise_gate_start <= 1'b0;
-    end else begin
-      denoise_gate_start <= frame_start;
     end
   end
 

@@ -18,6 +18,8 @@
 namespace {
 
 constexpr int kCharsPerPixel = 28;
+// the result skid buffer takes two beats of a frame while the previous frame drains
+constexpr long kHeldBeat = 2;
 
 struct Pixel {
   uint8_t pad = 0;
@@ -175,7 +177,7 @@ class Bench {
   std::size_t eof_pulses_ = 0;
 
   // timing of the frame boundaries
-  std::vector<uint64_t> res_first_;
+  std::vector<uint64_t> res_held_;
   std::vector<uint64_t> res_last_;
   std::vector<uint64_t> mask_first_;
   std::vector<uint64_t> mask_last_;
@@ -385,7 +387,7 @@ void Bench::check_output() {
 
 bool Bench::run() {
   dut_ = new Vtb_denoise_top(&context_);
-  res_first_.assign(frames_.size(), 0);
+  res_held_.assign(frames_.size(), 0);
   res_last_.assign(frames_.size(), 0);
   mask_first_.assign(frames_.size(), 0);
   mask_last_.assign(frames_.size(), 0);
@@ -411,12 +413,15 @@ bool Bench::run() {
     dut_->eval();
     const bool res_take = dut_->res_valid && dut_->res_ready;
     const bool mask_take = dut_->mask_valid && dut_->mask_ready;
-    if (dut_->res_valid && !dut_->res_ready && res_frame_ < frames_.size() && res_pos_ != 0) {
+    if (dut_->res_valid && !dut_->res_ready && res_frame_ < frames_.size() &&
+        res_pos_ > kHeldBeat) {
       ++inner_stalls_[res_frame_];
     }
-    // the first clock after a frame's last class at which the next frame's first class would go in
-    if (mask_frame_ > 0 && mask_frame_ < frames_.size() && mask_pos_ == 0 &&
-        mask_ready_[mask_frame_] == 0 && dut_->mask_ready && !dut_->mask_cut) {
+    // the first clock after a frame's last class at which the class side, behind its skid
+    // buffer, would take the next frame's first class
+    if (mask_frame_ > 0 && mask_frame_ < frames_.size() && mask_pos_ <= kHeldBeat &&
+        mask_ready_[mask_frame_] == 0 && dut_->mask_inner_ready &&
+        (dut_->mask_skid_empty || dut_->mask_inner_first)) {
       mask_ready_[mask_frame_] = cycle_;
     }
     check_output();
@@ -440,10 +445,8 @@ bool Bench::run() {
     if (res_take) {
       res_presenting_ = false;
       const Frame& frame = frames_[res_frame_];
-      if (res_pos_ == 0) {
-        spoil_snapshot(static_cast<int>(res_frame_ & 1));
-        res_first_[res_frame_] = take_cycle;
-      }
+      if (res_pos_ == 0) spoil_snapshot(static_cast<int>(res_frame_ & 1));
+      if (res_pos_ == kHeldBeat) res_held_[res_frame_] = take_cycle;
       res_last_[res_frame_] = take_cycle;
       if (res_pos_ >= frame.results() || res_pos_ + 1 == frame.pixels_total()) {
         ++res_frame_;
@@ -497,7 +500,7 @@ bool Bench::run() {
       if (frame.result_cut >= 0 || frame.mask_cut >= 0) continue;
       const long width = frame.width;
       if (inner_stalls_[f] != 0) {
-        fail("frame %zu: %" PRIu64 " results after the first held off", f, inner_stalls_[f]);
+        fail("frame %zu: %" PRIu64 " results after the first two held off", f, inner_stalls_[f]);
       }
       // the bound holds for a frame whose classes find the output done with the frame before
       const uint64_t drain = eof_beat_[f] - mask_last_[f];
@@ -509,8 +512,8 @@ bool Bench::run() {
         if (static_cast<long>(drain) > 2 * width + 64) fail("frame %zu: end of frame too late", f);
         ++eof_checked;
       }
-      if (f + 1 < frames_.size() && !opt_.idle_gap) {
-        const uint64_t res_gap = res_first_[f + 1] - res_last_[f];
+      if (f + 1 < frames_.size() && !opt_.idle_gap && res_held_[f + 1] != 0) {
+        const uint64_t res_gap = res_held_[f + 1] - res_last_[f];
         const uint64_t mask_gap = mask_ready_[f + 1] - mask_last_[f];
         std::printf(", next results after %" PRIu64 " (limit %ld), next classes after %" PRIu64
                     " (limit %ld)",

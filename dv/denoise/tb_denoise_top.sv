@@ -47,7 +47,10 @@ module tb_denoise_top
     output logic                   out_tlast,
     output logic                   out_eof,
     output logic                   idle,
-    output logic                   gate_start
+    output logic                   gate_start,
+    output logic                   mask_inner_ready,
+    output logic                   mask_inner_first,
+    output logic                   mask_skid_empty
 );
 
   egb_result_t res_result;
@@ -118,5 +121,10 @@ module tb_denoise_top
       .denoise_idle       (idle),
       .denoise_gate_start (gate_start)
   );
+
+  // the class side behind its skid buffer, for the hold-off figure
+  assign mask_inner_ready = u_denoise.mask_ready;
+  assign mask_inner_first = u_denoise.mask_valid && u_denoise.mask_pix.sof;
+  assign mask_skid_empty  = (u_denoise.mask_count == '0);
 
 endmodule

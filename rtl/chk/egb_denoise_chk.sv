@@ -5,7 +5,9 @@ module egb_denoise_chk
   import egb_denoise_pkg::*;
 #(
     parameter int unsigned DELAY_DEPTH   = 34560,
-    parameter int unsigned DELAY_COUNT_W = 16
+    parameter int unsigned DELAY_COUNT_W = 16,
+    parameter int unsigned SKID_DEPTH    = 2,
+    parameter int unsigned SKID_COUNT_W  = 2
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -42,7 +44,15 @@ module egb_denoise_chk
     input logic              [       CAND_W-1:0] delay_mix_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                  mask_pair_valid,
-    input logic                                  pair_push_ready
+    input logic                                  pair_push_ready,
+    input logic                                  res_valid,
+    input logic                                  res_ready,
+    input egb_result_t                           res_result,
+    input logic              [ SKID_COUNT_W-1:0] res_count,
+    input logic                                  mask_valid,
+    input logic                                  mask_ready,
+    input egb_mask_pix_t                         mask_pix,
+    input logic              [ SKID_COUNT_W-1:0] mask_count
 );
 
   localparam int unsigned FRAMES = 32;
@@ -66,6 +76,8 @@ module egb_denoise_chk
 
   logic res_take;
   logic mask_take;
+  logic [SKID_COUNT_W-1:0] res_count_model_q;
+  logic [SKID_COUNT_W-1:0] mask_count_model_q;
   logic out_take;
   logic res_enter;
   logic res_done;
@@ -226,8 +238,56 @@ module egb_denoise_chk
   else $error("output beat changed before it was taken");
 
   assert property (@(posedge clk) !rst_n ##1 !rst_n |->
-      !m_axis_video_tvalid && !denoise_res_ready && !denoise_mask_ready)
-  else $error("valid or ready in reset");
+      !m_axis_video_tvalid && (res_count == '0) && (mask_count == '0))
+  else $error("valid or input beat held in reset");
+
+  // result skid buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_count_model_q <= '0;
+    end else begin
+      res_count_model_q <= res_count_model_q + SKID_COUNT_W'(res_denoise_valid && denoise_res_ready)
+          - SKID_COUNT_W'(res_valid && res_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_count <= SKID_COUNT_W'(SKID_DEPTH)) && (res_count == res_count_model_q))
+  else $error("result skid buffer overflow or count differs from beats in and out");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (denoise_res_ready == (res_count != SKID_COUNT_W'(SKID_DEPTH))) && (res_valid == (res_count != '0)))
+  else $error("result ready or valid not formed from the skid buffer count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_ready |=> res_valid && $stable(
+      res_result
+  ))
+  else $error("result skid buffer head changed before it was taken");
+
+  // class skid buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_count_model_q <= '0;
+    end else begin
+      mask_count_model_q <= mask_count_model_q + SKID_COUNT_W'(mask_denoise_valid && denoise_mask_ready)
+          - SKID_COUNT_W'(mask_valid && mask_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mask_count <= SKID_COUNT_W'(SKID_DEPTH)) && (mask_count == mask_count_model_q))
+  else $error("class skid buffer overflow or count differs from beats in and out");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (denoise_mask_ready == (mask_count != SKID_COUNT_W'(SKID_DEPTH))) && (mask_valid == (mask_count != '0)))
+  else $error("class ready or valid not formed from the skid buffer count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_valid && !mask_ready |=> mask_valid && $stable(
+      mask_pix
+  ))
+  else $error("class skid buffer head changed before it was taken");
 
   // input framing as the engine and the morphology issue it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -327,5 +387,7 @@ endmodule
 
 bind egb_denoise egb_denoise_chk #(
     .DELAY_DEPTH  (DELAY_DEPTH),
-    .DELAY_COUNT_W(DELAY_COUNT_W)
+    .DELAY_COUNT_W(DELAY_COUNT_W),
+    .SKID_DEPTH   (SKID_DEPTH),
+    .SKID_COUNT_W (SKID_COUNT_W)
 ) u_denoise_chk (.*);
