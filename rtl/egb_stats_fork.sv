@@ -119,8 +119,7 @@ module egb_stats_fork
     end
   end
 
-  // The beat reads as zero while the queue is empty, because the classifier's
-  // ready looks at the cut flag whether or not valid is set.
+  // zero while empty, a read mux and the valid gate from the port
   always_comb begin
     fork_shadow_result = '0;
     if (fork_shadow_valid) begin
@@ -192,7 +191,7 @@ module egb_stats_fork
     end
   end
 
-  // zero while empty, as the blender's ready reads the cut flag and x
+  // zero while empty, a read mux and the valid gate from the port
   always_comb begin
     fork_denoise_result = '0;
     if (fork_denoise_valid) begin
