@@ -77,25 +77,26 @@ Units
        credit once both FIFOs freed an entry
    * - ``egb_shadow``
      - shadow classifier
-     - shadow class of foreground pixels from the luma ratio and chroma
-       against the background means
+     - two-entry input skid buffer, shadow class of foreground pixels from
+       the luma ratio and chroma against the background means
    * - ``egb_morph``
      - mask morphology
-     - opening and closing of the mask, 3x3 or 5x5
+     - two-entry input skid buffer, opening and closing of the mask, 3x3 or
+       5x5
    * - ``egb_mask_fork``
      - mask fork
-     - the morphology's output to the statistics and the denoise blender,
-       each beat taken by both
+     - two-entry skid buffer for the morphology's output, whose head goes to
+       the statistics and the denoise blender and leaves once both took it
    * - ``egb_denoise``
      - denoise blender
-     - background and spatial candidates of every pixel, delay line, choice
-       and feathering by clean class, output line buffer, the output port in
-       model frames
+     - two-entry skid buffers for results and classes, background and
+       spatial candidates of every pixel, delay line, choice and feathering
+       by clean class, output line buffer, the output port in model frames
    * - ``egb_stats``
      - zone and tile statistics
-     - mask line packing, tile counts per 64x64 tile, zone counts with the
-       hand-over to the register file, frame completion joined with the
-       writeback's
+     - two-entry input skid buffer, mask line packing, tile counts per 64x64
+       tile, zone counts with the hand-over to the register file, frame
+       completion joined with the writeback's
    * - ``egb_mask_writer``
      - mask DMA
      - 32-word buffer, bursts of up to 16 beats split at 4 KB and at line and
@@ -261,6 +262,15 @@ Pipelines and latencies
    * - engine result to output port
      - through the chain entry FIFO to the blender, whose output follows the
        classes, several lines behind the results
+   * - post-engine chain
+     - every stream between two units of the chain enters a two-entry skid
+       buffer at the receiving unit, so every ready comes from count flops.
+       The skid buffers of the shadow classifier, the morphology, the mask
+       fork and both inputs of the blender add one clock each. The
+       statistics unit's skid buffer is its input stage and adds none. From
+       the chain entry, the buffers add three clocks to the path of a class
+       to the statistics unit, four to the blender's class side and one to
+       its result side
    * - tracker
      - six stages from sample to bin. At the end of a frame the fullest bin,
        the majority test and a one-bit-per-clock divider take about 66 clocks
@@ -363,13 +373,20 @@ sum and the chroma difference, the column sum and its absolute value, the
 chroma limit and the window shift, two adds of the window sums, the two ratio
 products, the two compares, and the class into a 16-entry output FIFO. Steps
 issue only while the FIFO has room for every output in flight, so the pipeline
-itself never stalls. A frame's first beat waits until the previous frame has
-left the pipeline, because the frame settings are single registers.
+itself never stalls. Results enter through a two-entry skid buffer, and each
+entry holds the frame settings that its beat took from the snapshot beside
+the result. A frame's first beat waits at the head of that buffer until the
+previous frame has left the pipeline, because the frame settings are single
+registers.
 
 Denoise blender
 ---------------
 
 ``egb_denoise`` has a result side and a class side that meet at a delay line.
+Each side takes its stream through a two-entry skid buffer. The result buffer
+holds beside each result the frame settings that it took from the snapshot,
+and ``denoise_gate_start`` follows the port's handshake of a frame's first
+result.
 ``egb_denoise_window`` takes the results in pairs. The even pixel waits in a
 hold register until its odd partner arrives, and the pair is one window step.
 At most one step is issued every second clock, so the single-port line buffer

@@ -43,12 +43,58 @@ sends in both ``mu_match`` and ``mu_rank0``, and the chroma mean of the
 pixel's channel (``cmu_cb`` for an even x, ``cmu_cr`` for an odd x), which it
 sends in both ``cmu_cb`` and ``cmu_cr``.
 
-The mask fork (``egb_mask_fork``) sends each beat of the morphology's output
-to both the statistics and the blender. Each output is valid while the
-morphology's beat is valid and that output has not yet taken it, and the
-morphology's beat is taken in the clock in which the second of the two
-outputs takes it. Neither output waits for the other, except that the next
-beat appears only when both have taken the current one.
+The mask fork (``egb_mask_fork``) takes each beat of the morphology's output
+into a two-entry skid buffer and sends the buffer's head to both the
+statistics and the blender. Each output is valid while the head is valid and
+that output has not yet taken it, and the head leaves the buffer in the clock
+in which the second of the two outputs takes it. Neither output waits for the
+other, except that the next beat appears only when both have taken the
+current one. A beat reaches the outputs one clock after the morphology's
+handshake.
+
+Every stream between two units of the chain is registered at one end. Each
+receiving unit takes its stream into a two-entry skid buffer (an
+``egb_fifo`` of depth 2) whose ready is high exactly while the buffer has a
+free entry, so the ready is formed from the buffer's count flops. Valid and
+payload leave a FIFO or a register of the sending unit. The table lists the
+buffer of each stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Stream
+     - Sending end
+     - Receiving end
+   * - ``fork_shadow_*``
+     - chain entry FIFO
+     - skid buffer of the shadow classifier
+   * - ``fork_denoise_*``
+     - chain entry FIFO
+     - result skid buffer of the blender
+   * - ``shadow_morph_*``
+     - output FIFO of the shadow classifier
+     - skid buffer of the morphology
+   * - ``morph_mask_*``
+     - output register of the morphology
+     - skid buffer of the mask fork
+   * - ``mask_stats_*``
+     - skid buffer of the mask fork
+     - skid buffer of the statistics
+   * - ``mask_denoise_*``
+     - skid buffer of the mask fork
+     - class skid buffer of the blender
+
+A skid buffer passes one beat per clock while its output is taken in every
+clock, so none adds a gap to a stream. When the unit behind it stops taking
+beats, the buffer fills and holds its ready low one clock later, and when the
+unit resumes, the ready rises one clock later. A hold-off at the unit is
+therefore seen at the port for as many clocks, one beat later: the first two
+beats of a frame are taken at once and the third waits. The shadow
+classifier, the morphology and the blender's result side put the settings
+that they read from ``eng_snap`` into the skid buffer beside each beat, so
+they still copy a frame's settings when the frame's first beat is taken at
+the port.
 
 A class leaves the morphology only after the results of more than five
 further lines of its frame have entered the shadow classifier (one line and
@@ -202,13 +248,15 @@ a line. After the frame's last input beat the unit supplies the beats
 W * H to W * H + W itself, from its own line buffers and without flush
 pixels, so the last line goes out without any input.
 
-The unit holds the first beat of the next frame until the last line of the
-previous frame has been computed. With ``morph_shadow_ready`` held high,
-``shadow_res_ready`` is high for every beat of a frame after its first, the
-frame's last pixel leaves at most W + 32 clocks after its last input beat was
-taken, and the next frame's first beat is taken at most W + 32 clocks after
-that input beat. The vertical blanking that the unit needs is therefore one
-line and 32 clocks.
+Results enter a two-entry skid buffer and reach the window one clock after
+they are taken. The unit holds the first beat of the next frame in that
+buffer until the last line of the previous frame has been computed, so the
+next frame's first two beats are taken at once and its third waits. With
+``morph_shadow_ready`` held high, ``shadow_res_ready`` is high for every beat
+of a frame after its second, the frame's last pixel leaves at most W + 32
+clocks after its last input beat was taken, and the next frame's third beat
+is taken at most W + 32 clocks after that input beat. The vertical blanking
+that the unit needs is therefore one line and 32 clocks.
 
 Cut frames
 ^^^^^^^^^^
@@ -390,18 +438,20 @@ beat was taken, so at most ``4*W + 400`` clocks for 3x3 and ``8*W + 400``
 for 5x5. When frames follow each other with no gap, a frame's output also
 waits for the end of the previous frame's output.
 
-The unit takes the next frame's beats while it drains. It holds the first
-beats of the next frame in its input word registers until its first pass has
-finished the previous frame, and each later pass finishes the previous frame
-before the new frame reaches it. When two frames of the same width and size
-follow each other, with ``stats_morph_ready`` held high and the next frame's
-beats offered from the clock after the previous frame's last beat,
-``morph_cls_ready`` is low for at most ``r*W + 400`` clocks in all during the
-next frame's input. The vertical
-blanking that the unit needs is therefore ``r`` lines (one for 3x3, two for
-5x5) and a few hundred clocks. When the width or the size changes between
-two frames, the next frame can be held off for up to the previous frame's
-drain time.
+Classes enter a two-entry skid buffer and reach the word assembly one clock
+after they are taken. The unit takes the next frame's beats while it drains.
+It holds the first beats of the next frame in its skid buffer and its input
+word registers until its first pass has finished the previous frame, and each
+later pass finishes the previous frame before the new frame reaches it. When
+two frames of the same width and size follow each other, with
+``stats_morph_ready`` held high and the next frame's beats offered from the
+clock after the previous frame's last beat, ``morph_cls_ready`` is low for at
+most ``r*W + 400`` clocks in all during the next frame's input. The skid
+buffer moves each of these holds one beat later and does not lengthen it. The
+vertical blanking that the unit needs is therefore ``r`` lines (one for 3x3,
+two for 5x5) and a few hundred clocks. When the width or the size changes
+between two frames, the next frame can be held off for up to the previous
+frame's drain time.
 
 Idle
 ^^^^
@@ -692,11 +742,14 @@ the i-th pair combined in a frame meets the i-th pair of candidates of that
 frame, and its x and line agree with theirs.
 
 The delay line holds ``DELAY_DEPTH`` = 9 * ``MAX_WIDTH`` candidates (34,560).
-The unit lowers ``denoise_res_ready`` only while it is nearly full, or while
-it finishes the previous frame's candidates. With the classes lagging the
-results by L pixels, it holds about L - W candidates, so the results are
-never held for lack of room while L stays below 9 * ``MAX_WIDTH`` + W. The
-chain's lag at 5x5 is at most about 9W + 450 pixels.
+Results and classes each enter a two-entry skid buffer and reach their side of
+the unit one clock after they are taken. The result side holds the head of its
+buffer only while the delay line is nearly full, or while it finishes the
+previous frame's candidates, and ``denoise_res_ready`` falls once the buffer
+is full. With the classes lagging the results by L pixels, it holds about L -
+W candidates, so the results are never held for lack of room while L stays
+below 9 * ``MAX_WIDTH`` + W. The chain's lag at 5x5 is at most about 9W + 450
+pixels.
 
 Cut frames
 ^^^^^^^^^^
@@ -748,21 +801,24 @@ Drain and blanking
 ^^^^^^^^^^^^^^^^^^
 
 After a frame's last result the unit forms the last two lines of candidates
-in 2W clocks, and it takes the first result of the next frame once they are
-formed: with the delay line not full, at most 2W + 32 clocks after the last
-result was taken. After a frame's last class it combines the last line in W
-clocks and takes the next frame's first class at most W + 32 clocks after
-the last one. With ``m_axis_video_tready`` held high, and the previous frame's
-output finished before the frame's first class, the ``eof`` beat is taken at
-most 2W + 64 clocks after the last class, because the last line is combined
-and then sent whole.
+in 2W clocks, and its result side takes the first result of the next frame
+once they are formed. The first two results of the next frame wait in the
+skid buffer, so with the delay line not full the port takes the third at most
+2W + 32 clocks after the last result was taken. After a frame's last class
+the unit combines the last line in W clocks, and its class side is ready for
+the next frame's first class at most W + 32 clocks after the last class was
+taken at the port. With ``m_axis_video_tready`` held high, and the previous
+frame's output finished before the frame's first class, the ``eof`` beat is
+taken at most 2W + 64 clocks after the last class, because the last line is
+combined and then sent whole.
 
 The whole chain holds the engine's results at a frame boundary for at most
 the sum of the units' figures: the shadow classifier's W + 32 clocks, the
 morphology's r * W + 400, the blender's result side 2W + 32 and its class
 side W + 32, which holds the morphology's output and, through its line
-buffers, its input. With the frame controller's overhead of about 74 clocks
-per frame this is (4 + r) * W + 570 clocks. Without horizontal blanking, and
+buffers, its input, and the clock of the mask fork's skid buffer. With the
+frame controller's overhead of about 74 clocks per frame this is
+(4 + r) * W + 571 clocks. Without horizontal blanking, and
 leaving the input FIFO free for the memory latency, the vertical blanking
 that the chain needs is therefore
 

@@ -527,6 +527,12 @@ except that the first pixel of every tile row waits one clock, and the first
 beat of a frame waits up to 9 clocks after the last beat of the previous frame
 while that frame's last tile row and its end are queued.
 
+The unit's input stage is a two-entry skid buffer, so ``stats_morph_ready``
+is high exactly while the buffer has a free entry and comes from its count
+flops. A beat is counted at the buffer's head from the clock after it was
+taken. Each of the waits above holds the port for as many clocks, one beat
+later.
+
 Write errors
 ~~~~~~~~~~~~
 
