@@ -162,10 +162,11 @@ Testbenches
      - every ``top_*`` case from start seeds 1 to 24 (``TOP_SEEDS``), which
        redraw the start state and every random draw of the case, such as
        memory and output timing where the case draws them. Outside CI.
-       On this RTL it has run seeds 1 to 9 in full, about 2,030 CPU seconds
-       a seed. Every case passed except
+       Seeds 1 to 9 were run in full, about 2,030 CPU seconds a seed, before
+       the streams of the post-engine chain were registered, and have not
+       been run since. Every case passed then except
        ``top_blank_min_64x32``, which failed on every seed for its known
-       reason with the figures given below
+       reason
    * - ``test-mask-model``
      - the mask model's morphology and class rule against SciPy on 56 random
        inputs of seven sizes, its shadow classes against the NumPy reference
@@ -826,13 +827,13 @@ the dropped beats, and every ended frame is done within the recovery time.
      - 0.50, 0.45, 0.43
      - ``test-dma``
    * - largest drain figures of Denoise blender, Drain and blanking
-     - 2W + 19, W + 5 and 2W + 21
+     - 2W + 21, W + 5 and 2W + 22
      - ``test-denoise``
    * - ``stress_const_2000_fo8`` after its overflow
      - four good frames bit exact
      - ``test-stress``
    * - ``top_blank_min_64x32``
-     - 704 beats inside the block at frame 1, 65,930 at most, 9,029 dropped
+     - 708 beats inside the block at frame 1, 65,944 at most, 8,602 dropped
      - ``test-top``
    * - ``stress_blank_min_64x32_vblank``
      - 765 beats to 14,938, 1,507 dropped
