@@ -119,7 +119,8 @@ module egb_stats_fork
     end
   end
 
-  // zero while empty, a read mux and the valid gate from the port
+  // The beat reads as zero while the queue is empty, so the port is the read
+  // mux of the queue behind the valid gate.
   always_comb begin
     fork_shadow_result = '0;
     if (fork_shadow_valid) begin
