@@ -77,25 +77,26 @@ Units
        credit once both FIFOs freed an entry
    * - ``egb_shadow``
      - shadow classifier
-     - shadow class of foreground pixels from the luma ratio and chroma
-       against the background means
+     - two-entry input skid buffer, shadow class of foreground pixels from
+       the luma ratio and chroma against the background means
    * - ``egb_morph``
      - mask morphology
-     - opening and closing of the mask, 3x3 or 5x5
+     - two-entry input skid buffer, opening and closing of the mask, 3x3 or
+       5x5
    * - ``egb_mask_fork``
      - mask fork
-     - the morphology's output to the statistics and the denoise blender,
-       each beat taken by both
+     - two-entry skid buffer for the morphology's output, whose head goes to
+       the statistics and the denoise blender and leaves once both took it
    * - ``egb_denoise``
      - denoise blender
-     - background and spatial candidates of every pixel, delay line, choice
-       and feathering by clean class, output line buffer, the output port in
-       model frames
+     - two-entry skid buffers for results and classes, background and
+       spatial candidates of every pixel, delay line, choice and feathering
+       by clean class, output line buffer, the output port in model frames
    * - ``egb_stats``
      - zone and tile statistics
-     - mask line packing, tile counts per 64x64 tile, zone counts with the
-       hand-over to the register file, frame completion joined with the
-       writeback's
+     - two-entry input skid buffer, mask line packing, tile counts per 64x64
+       tile, zone counts with the hand-over to the register file, frame
+       completion joined with the writeback's
    * - ``egb_mask_writer``
      - mask DMA
      - 32-word buffer, bursts of up to 16 beats split at 4 KB and at line and
@@ -261,6 +262,15 @@ Pipelines and latencies
    * - engine result to output port
      - through the chain entry FIFO to the blender, whose output follows the
        classes, several lines behind the results
+   * - post-engine chain
+     - every stream between two units of the chain enters a two-entry skid
+       buffer at the receiving unit, so every ready comes from count flops.
+       The skid buffers of the shadow classifier, the morphology, the mask
+       fork and both inputs of the blender add one clock each. The
+       statistics unit's skid buffer is its input stage and adds none. From
+       the chain entry, the buffers add three clocks to the path of a class
+       to the statistics unit, four to the blender's class side and one to
+       its result side
    * - tracker
      - six stages from sample to bin. At the end of a frame the fullest bin,
        the majority test and a one-bit-per-clock divider take about 66 clocks
@@ -363,13 +373,20 @@ sum and the chroma difference, the column sum and its absolute value, the
 chroma limit and the window shift, two adds of the window sums, the two ratio
 products, the two compares, and the class into a 16-entry output FIFO. Steps
 issue only while the FIFO has room for every output in flight, so the pipeline
-itself never stalls. A frame's first beat waits until the previous frame has
-left the pipeline, because the frame settings are single registers.
+itself never stalls. Results enter through a two-entry skid buffer, and each
+entry holds the frame settings that its beat took from the snapshot beside
+the result. A frame's first beat waits at the head of that buffer until the
+previous frame has left the pipeline, because the frame settings are single
+registers.
 
 Denoise blender
 ---------------
 
 ``egb_denoise`` has a result side and a class side that meet at a delay line.
+Each side takes its stream through a two-entry skid buffer. The result buffer
+holds beside each result the frame settings that it took from the snapshot,
+and ``denoise_gate_start`` follows the port's handshake of a frame's first
+result.
 ``egb_denoise_window`` takes the results in pairs. The even pixel waits in a
 hold register until its odd partner arrives, and the pair is one window step.
 At most one step is issued every second clock, so the single-port line buffer
@@ -413,7 +430,7 @@ false path, because it sees the reset net before it is buffered.
 In ``make synth`` the whole block has 306,199 cells and 77,046 registers and
 meets 360 MHz by 13 ps by the layout estimate, on a path of the engine's sort
 from the coarse key to the sort key. The slack of every unit, synthesized as
-for its layout, is given in `Eggplant-BGS`, Layout. The denoise blender alone
+for its layout, is given in `Unit figures`_. The denoise blender alone
 (``make pnr``, synthesis step) has 44,341 cells, 10,950 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
 result input's delay of 700 ps to the window's job queue.
@@ -562,3 +579,33 @@ proved equivalent to the unit's RTL. The figures of every unit are given in
 of wall time and 4,249 s of CPU time (user and system) on an eight-core
 machine that other jobs shared. The denoise blender takes the longest, about
 half of that time on its own.
+
+Unit figures
+~~~~~~~~~~~~
+
+Every figure below was measured by ``make pnr``. Slacks are in picoseconds.
+The cells and the synthesis slack come from the unit's slow-corner synthesis,
+the slack by the layout estimate, and the hold buffers are those that the
+flow's hold repair inserted.
+
+.. csv-table::
+   :header-rows: 1
+
+   "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
+   BC", "Hold BC", "Hold buffers", "Unrouted nets", "Router
+   violations", "Equivalence"
+   "mixture engine", "61,333", "55", "62.3", "50.1", "220.7", "18.8", "14,200", "0", "0", "proved"
+   "denoise blender", "44,341", "248", "5.3", "53.6", "181.5", "12.7", "15,037", "0", "0", "proved"
+   "frame controller", "41,362", "42", "57.8", "55.8", "376.4", "8.8", "10,891", "0", "0", "proved"
+   "statistics", "31,728", "315", "347.4", "58.0", "506.7", "25.5", "6,476", "0", "0", "proved"
+   "statistics fork", "28,872", "354", "89.7", "32.5", "361.4", "21.3", "865", "0", "0", "proved"
+   "illumination tracker", "28,447", "78", "366.8", "60.2", "521.0", "26.4", "684", "0", "0", "proved"
+   "model writeback", "25,361", "185", "385.9", "76.1", "530.0", "16.1", "3,427", "0", "0", "proved"
+   "model fetch", "19,804", "863", "339.9", "70.3", "566.3", "20.3", "6,283", "0", "0", "proved"
+   "mask morphology", "17,593", "442", "375.5", "59.9", "522.6", "7.6", "1,694", "0", "0", "proved"
+   "register file", "11,833", "532", "277.4", "39.8", "545.6", "29.5", "2,884", "0", "0", "proved"
+   "shadow classifier", "7,670", "585", "337.7", "46.9", "675.2", "12.8", "555", "0", "0", "proved"
+   "output stage", "420", "1165", "172.8", "13.8", "244.1", "28.1", "14", "0", "0", "proved"
+   "mask fork", "73", "1264", "106.4", "46.3", "156.9", "46.5", "1", "0", "0", "proved"
+   "frame gate", "21", "1197", "40.1", "40.6", "82.8", "39.5", "1", "0", "0", "proved"
+   "reset synchronizer", "5", "1886", "548.0", "38.4", "630.3", "31.2", "1", "0", "0", "proved"
