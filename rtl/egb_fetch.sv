@@ -377,11 +377,12 @@ module egb_fetch
   // the registered result is used from the second gate cycle on, after the
   // burst's last line has settled
   // the fence leaves reset looking like a closed frame 0, so it counts only
-  // once a frame has opened at the writeback
+  // once a frame has opened at the writeback since the last frame read
+  // without it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_seen_q <= 1'b0;
-    end else if (start_take && !start_follows) begin
+    end else if (start_take && !(had_frame_q && start_follows)) begin
       fence_seen_q <= 1'b0;
     end else if (!wb_fetch_fence.closed) begin
       fence_seen_q <= 1'b1;

@@ -79,3 +79,14 @@ formal-depth:
 	for size in "8 1" "10 1" "8 2" "10 2"; do set -- $$size; \
 	  ( $(MODEL_DMA_DEPTH_RUN) $(MODEL_DMA_SMALL) -GFRAME_WIDTH=$$1 -GFRAME_LINES=$$2 ) || exit 1; \
 	done
+
+# fence lemma of the fetch, with the fence a free input, by k-induction
+FORMAL_FETCH_RUNS := fetch_fence.prove fetch_fence.prove_full fetch_fence.cover
+FORMAL_FETCH_TARGETS := $(addprefix formal-,$(FORMAL_FETCH_RUNS))
+
+.PHONY: $(FORMAL_FETCH_TARGETS)
+formal: $(FORMAL_FETCH_TARGETS)
+
+$(FORMAL_FETCH_TARGETS): formal-%:
+	mkdir -p $(FORMAL_BUILD)
+	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
