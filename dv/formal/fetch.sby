@@ -1,25 +1,32 @@
 [tasks]
-bmc full_size
-short
-cover full_size
+prove
+prove_small
+cover
 progress
 
 [options]
-bmc: mode bmc
-bmc: depth 30
+timeout 300
+prove: mode prove
+prove: depth 12
+prove_small: mode prove
+prove_small: depth 26
 cover: mode cover
 cover: depth 44
 progress: mode bmc
 progress: depth 60
-short: mode bmc
-short: depth 36
+# writing a trace of 60 clocks with the buffer ram takes minutes
+progress: vcd off
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc yices
+prove_small: smtbmc yices
+cover: smtbmc yices
+progress: smtbmc bitwuzla
 
 [script]
-full_size: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv fetch_fv.sv --top fetch_fv
-short: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv fetch_fv.sv --top fetch_fv -G FRAME_MAX_WIDTH=64 -G MIN_LINES=1 -G MAX_LINES=1
+prove: read_slang -D FETCH_HELPERS egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv fetch_fv.sv --top fetch_fv
+prove_small: read_slang -D FETCH_HELPERS egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv fetch_fv.sv --top fetch_fv -G MAX_WIDTH=16 -G BURST_BEATS=2 -G FRAME_MIN_WIDTH=8 -G MAX_LINES=2 -G BASE_W=13
+cover: read_slang -D FETCH_COVERS egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv fetch_fv.sv --top fetch_fv
 progress: read_slang egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv fetch_fv.sv --top fetch_fv -G PROGRESS=1 -G FRAME_MAX_WIDTH=64 -G MIN_LINES=1 -G MAX_LINES=1 -G PROGRESS_LIMIT=56
 prep -flatten -top fetch_fv
 memory_map

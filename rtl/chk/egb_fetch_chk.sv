@@ -390,6 +390,132 @@ module egb_fetch_chk
   ))
   else $error("unknown last or error bit in the R slice");
 
+  // fence lemma of the formal proof, on the ports and the take
+  logic [FRAME_SEQ_W-1:0] lemma_held_seq_q;
+  logic lemma_held_geom_q;
+  int unsigned lemma_held_height_q;
+  logic lemma_had_q;
+  logic [FRAME_SEQ_W-1:0] lemma_frame_seq_q;
+  logic [FRAME_SEQ_W-1:0] lemma_before_seq_q;
+  logic lemma_geom_q;
+  int unsigned lemma_height_q;
+  logic lemma_fenced_q;
+  logic lemma_take_fenced;
+  logic lemma_seen_q;
+  logic lemma_ahead_q;
+  logic lemma_closed_q;
+  int unsigned lemma_lines_q;
+  logic [FRAME_SEQ_W-1:0] lemma_ahead;
+  logic lemma_shows_before;
+  int unsigned lemma_last_rec;
+  int unsigned lemma_last_line;
+  logic lemma_allowed;
+
+  always_ff @(posedge clk) begin
+    if (fc_fetch_start) begin
+      lemma_held_seq_q    <= fc_fetch_snap.seq;
+      lemma_held_geom_q   <= fc_fetch_snap.geom_change;
+      lemma_held_height_q <= int'(fc_fetch_snap.cfg.height);
+    end
+    if (start_take) begin
+      lemma_geom_q   <= lemma_held_geom_q;
+      lemma_height_q <= lemma_held_height_q;
+    end
+  end
+
+  assign lemma_take_fenced = lemma_had_q && (lemma_held_seq_q == lemma_frame_seq_q + 1'b1);
+  assign lemma_ahead = wb_fetch_fence.seq - lemma_before_seq_q;
+  assign lemma_shows_before = lemma_seen_q && (lemma_ahead == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lemma_had_q        <= 1'b0;
+      lemma_frame_seq_q  <= '0;
+      lemma_before_seq_q <= '0;
+      lemma_fenced_q     <= 1'b0;
+      lemma_seen_q       <= 1'b0;
+      lemma_ahead_q      <= 1'b0;
+      lemma_closed_q     <= 1'b0;
+      lemma_lines_q      <= 0;
+    end else if (start_take) begin
+      lemma_had_q        <= 1'b1;
+      lemma_frame_seq_q  <= lemma_held_seq_q;
+      lemma_before_seq_q <= lemma_frame_seq_q;
+      lemma_fenced_q     <= lemma_take_fenced;
+      lemma_seen_q       <= lemma_take_fenced && (lemma_seen_q || !wb_fetch_fence.closed);
+      lemma_ahead_q      <= 1'b0;
+      lemma_closed_q     <= 1'b0;
+      lemma_lines_q      <= 0;
+    end else begin
+      if (!wb_fetch_fence.closed) begin
+        lemma_seen_q <= 1'b1;
+      end
+      if (lemma_seen_q && (lemma_ahead != '0) && !lemma_ahead[FRAME_SEQ_W-1]) begin
+        lemma_ahead_q <= 1'b1;
+      end
+      if (lemma_shows_before && wb_fetch_fence.closed) begin
+        lemma_closed_q <= 1'b1;
+      end
+      if (lemma_shows_before && (int'(wb_fetch_fence.lines_done) > lemma_lines_q)) begin
+        lemma_lines_q <= int'(wb_fetch_fence.lines_done);
+      end
+    end
+  end
+
+  // last line of the burst on AR, by its address and length
+  always_comb begin
+    lemma_last_rec = burst_first + 32'((int'(m_axi_model_arlen) + 1) * 2) - 1;
+    if ((int'(frame_pairs_q) == 0) || (lemma_height_q == 0)) begin
+      lemma_last_line = 0;
+    end else begin
+      if ((m_axi_model_araddr < frame_base_q) ||
+          (lemma_last_rec >= int'(frame_pairs_q) * lemma_height_q)) begin
+        lemma_last_rec = int'(frame_pairs_q) * lemma_height_q - 1;
+      end
+      lemma_last_line = lemma_last_rec / int'(frame_pairs_q);
+    end
+  end
+
+  assign lemma_allowed = lemma_had_q && (!lemma_fenced_q || lemma_ahead_q || lemma_closed_q ||
+      (!lemma_geom_q && (lemma_lines_q > lemma_last_line)));
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_model_arvalid |-> lemma_allowed)
+  else $error("read burst presented before the fence showed its last line done since the take");
+
+  // bursts of the frame taken, none past its end and after its cut only the one presented
+  int unsigned take_left_q;
+  logic take_stopped_q;
+  logic take_one_more_q;
+  int unsigned take_burst_recs;
+
+  assign take_burst_recs = (int'(m_axi_model_arlen) + 1) * 2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_left_q     <= 0;
+      take_stopped_q  <= 1'b0;
+      take_one_more_q <= 1'b0;
+    end else if (start_take) begin
+      take_left_q     <= int'(start_pairs_q) * lemma_held_height_q;
+      take_stopped_q  <= 1'b0;
+      take_one_more_q <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        take_left_q <= (take_burst_recs >= take_left_q) ? 0 : take_left_q - take_burst_recs;
+      end
+      if (eng_fetch_cut) begin
+        take_stopped_q  <= 1'b1;
+        take_one_more_q <= m_axi_model_arvalid && !m_axi_model_arready;
+      end else if (ar_fire) begin
+        take_one_more_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_model_arvalid |-> (take_left_q != 0) && (!take_stopped_q || take_one_more_q))
+  else $error("read burst past its frame's end or after its cut");
+
   // starts and delivery
   assert property (@(posedge clk) disable iff (!rst_n) fc_fetch_start |-> !start_held_q)
   else $error("second start while one is held");
