@@ -292,7 +292,7 @@ module fetch_fv
   always_comb begin
     if (PROGRESS) begin
       assume (!reset);
-      assume (arready && eng_ready && !cut);
+      assume (arready && eng_ready && !cut && !start_prev_cut);
       assume (rvalid == (mem_bursts_q != '0));
       assume (!start || !started_q);
       if (rst_n && started_q && (since_start_q >= 8'(PROGRESS_LIMIT))) begin

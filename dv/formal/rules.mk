@@ -2,7 +2,7 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof, the longest first
-FORMAL_RUNS := writeback.bmc model_dma.short fetch.short fetch.cover fetch.progress fetch.bmc \
+FORMAL_RUNS := writeback.bmc model_dma.short \
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
@@ -80,8 +80,9 @@ formal-depth:
 	  ( $(MODEL_DMA_DEPTH_RUN) $(MODEL_DMA_SMALL) -GFRAME_WIDTH=$$1 -GFRAME_LINES=$$2 ) || exit 1; \
 	done
 
-# fence lemma of the fetch, with the fence a free input, by k-induction
-FORMAL_FETCH_RUNS := fetch_fence.prove fetch_fence.prove_full fetch_fence.cover
+# the fetch's own proofs and its fence lemma, with the fence a free input
+FORMAL_FETCH_RUNS := fetch.progress fetch_fence.prove_full fetch.prove fetch.prove_small \
+  fetch_fence.prove fetch.cover fetch_fence.cover
 FORMAL_FETCH_TARGETS := $(addprefix formal-,$(FORMAL_FETCH_RUNS))
 
 .PHONY: $(FORMAL_FETCH_TARGETS)
