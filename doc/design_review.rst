@@ -232,7 +232,7 @@ it.
      - ``make test-top``: ``top_seq_alias_128``, ``top_seq_alias_255``,
        ``top_seq_alias_511``; ``make test-dma``: ``rule11_bypass_run_255``;
        ``make formal``
-       (``fetch.short``)
+       (``fetch_fence.prove``)
    * - N10
      - 64x32 frames with no blanking. Each frame costs about 74 clocks beyond
        its pixels, so the input FIFO overflows after about 55 frames.

@@ -1,6 +1,4 @@
-// The fence lemma of the fetch, stated on its ports and its start_take. It is
-// asserted by fetch_fence.sby and can be assumed by a task that instantiates it
-// with ASSUME set.
+// a proof that instantiates this with ASSUME set takes the lemma as an assumption
 module fetch_fence_lemma
   import egb_pkg::*;
 #(
