@@ -48,15 +48,17 @@ endef
 mutant-equiv-dma: mutant-equiv-m19 mutant-equiv-m22
 
 # M19 must be proved equivalent, and M20, a fault in the same partition that
-# the testbench kills, must fail there alone
+# the testbench kills, must fail in the fence gate's two registers alone
 mutant-equiv-m19:
 	$(call DMA_FETCH_TREE,$(DMA_PROOF)/M19,M19)
 	cd $(DMA_PROOF)/M19 && $(EQY) -f -j 4 M19.eqy > eqy.log 2>&1 || { tail -20 eqy.log; exit 1; }
 	grep "DONE (PASS" $(DMA_PROOF)/M19/eqy.log
 	$(call DMA_FETCH_TREE,$(DMA_PROOF)/M19-control,M20)
 	cd $(DMA_PROOF)/M19-control && ! $(EQY) -f -j 4 M19.eqy > eqy.log 2>&1
-	grep -q "Failed to prove equivalence for 1/" $(DMA_PROOF)/M19-control/eqy.log
+	grep -q "Failed to prove equivalence for 2/" $(DMA_PROOF)/M19-control/eqy.log
 	grep "partition 'egb_fetch.fence_ok_q' using strategy 'pdr': partitions not equivalent" \
+	  $(DMA_PROOF)/M19-control/eqy.log
+	grep "partition 'egb_fetch.fence_seen_q' using strategy 'pdr': partitions not equivalent" \
 	  $(DMA_PROOF)/M19-control/eqy.log
 
 # M22 differs from the design only in the tail flag of a burst that ends its
