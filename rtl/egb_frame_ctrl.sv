@@ -30,6 +30,8 @@ module egb_frame_ctrl
     input  logic                             out_fc_idle,
     input  logic                             eng_fc_idle,
     input  logic                             out_fc_eof,
+    input  logic                             stats_gate_start,
+    input  logic                             denoise_gate_start,
     output logic                             fc_regs_overflow,
     output logic                             fc_regs_short_line,
     output logic                             fc_regs_long_line,
@@ -159,11 +161,27 @@ module egb_frame_ctrl
   logic out_head_valid;
   logic out_head_ready;
   logic out_pop;
-  // only the bound checker reads it
+  // only the bound checker reads them
   /* verilator lint_off UNUSEDSIGNAL */
   logic out_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic map_init;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // output register
+  logic eng_valid_q;
+  logic bypass_valid_q;
+  egb_pix_t out_pix_q;
+  logic eng_init_q;
+  logic eng_init_d;
+  logic out_take;
+  logic out_empty;
+  logic pipe_empty;
+  logic [COORD_W-1:0] map_line_next;
+  logic map_init_next;
+  logic eng_cut_next;
+  logic zone_init_next;
+  logic eng_sof;
+  logic gate_fc_ready;
 
   // events
   logic overflow_d;
@@ -428,9 +446,9 @@ module egb_frame_ctrl
   assign start_drain = snap_next.cfg.bypass || bypass_q;
   // a bypass run also waits for every earlier frame to be done, so that no write is
   // outstanding when the fetch reads the first model frame after it unfenced
-  assign drain_idle = (inflight_q == '0) && eng_fc_idle && out_fc_idle && fetch_fc_idle &&
+  assign drain_idle = pipe_empty && eng_fc_idle && out_fc_idle && fetch_fc_idle &&
       !frames_head_valid;
-  assign start_ready = (!(start_drain || snap_next.invalidate) || (inflight_q == '0)) &&
+  assign start_ready = (!(start_drain || snap_next.invalidate) || pipe_empty) &&
       (!start_drain || (drain_idle && drain_idle_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,6 +541,8 @@ module egb_frame_ctrl
   end
 
   // pipeline occupancy, also the room left in the output queue
+  assign pipe_empty = (inflight_q == '0) && out_empty;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
@@ -536,7 +556,7 @@ module egb_frame_ctrl
       sof_waiting_q <= 1'b0;
     end else if (emit && emit_beat.pix.sof) begin
       sof_waiting_q <= 1'b1;
-    end else if (out_pop && out_head.pix.sof) begin
+    end else if (out_take && out_pix_q.sof) begin
       sof_waiting_q <= 1'b0;
     end
   end
@@ -603,9 +623,43 @@ module egb_frame_ctrl
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // outputs to the engine and the bypass path
-  // The map is read as the beat leaves, because a line report of the
-  // previous frame can arrive while the beat waits here for the engine.
+  // output register, loaded from the queue head
+  assign out_empty = !eng_valid_q && !bypass_valid_q;
+  assign out_take = (eng_valid_q && gate_fc_ready) || (bypass_valid_q && fc_out_ready);
+  assign out_head_ready = out_empty || out_take;
+  assign out_pop = out_head_valid && out_head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_valid_q <= 1'b0;
+      bypass_valid_q <= 1'b0;
+    end else if (out_pop || out_take) begin
+      eng_valid_q <= out_pop && !out_head.bypass;
+      bypass_valid_q <= out_pop && out_head.bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_pop) begin
+      out_pix_q <= out_head.pix;
+    end
+  end
+
+  // The map bit is registered with this clock's line report applied, and is refreshed
+  // while the beat waits, so the engine sees the map as it stands when the beat leaves.
+  assign map_line_next = out_pop ? out_head.pix.line : out_pix_q.line;
+  assign eng_cut_next = out_pop ? out_head.pix.cut : out_pix_q.cut;
+  assign zone_init_next = out_pop ? out_head.pix.init : out_pix_q.init;
+  assign eng_init_d = !eng_cut_next && (zone_init_next || map_init_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_init_q <= 1'b0;
+    end else begin
+      eng_init_q <= eng_init_d;
+    end
+  end
+
   egb_line_map u_line_map (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -614,21 +668,34 @@ module egb_frame_ctrl
       .frame_seq       (seq_q),
       .wb_fc_line_valid(wb_fc_line_valid),
       .wb_fc_line      (wb_fc_line),
-      .lookup_line     (out_head.pix.line),
-      .lookup_init     (map_init)
+      .lookup_line     (out_pix_q.line),
+      .lookup_init     (map_init),
+      .lookup_next_line(map_line_next),
+      .lookup_next_init(map_init_next)
   );
 
-  assign out_head_ready = out_head.bypass ? fc_out_ready : fc_eng_ready;
-  assign out_pop = out_head_valid && out_head_ready;
+  // snapshot hold toward the engine
+  assign eng_sof = out_pix_q.sof && !out_pix_q.cut;
+
+  egb_stats_gate u_stats_gate (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fc_gate_valid     (eng_valid_q),
+      .gate_fc_ready     (gate_fc_ready),
+      .fc_gate_sof       (eng_sof),
+      .gate_eng_valid    (fc_eng_valid),
+      .eng_gate_ready    (fc_eng_ready),
+      .stats_gate_start  (stats_gate_start),
+      .denoise_gate_start(denoise_gate_start)
+  );
 
   always_comb begin
-    fc_eng_pix = out_head.pix;
-    fc_eng_pix.init = !out_head.pix.cut && (out_head.pix.init || map_init);
+    fc_eng_pix = out_pix_q;
+    fc_eng_pix.init = eng_init_q;
   end
 
-  assign fc_eng_valid = out_head_valid && !out_head.bypass;
-  assign fc_out_valid = out_head_valid && out_head.bypass;
-  assign fc_out_pix   = out_head.pix;
+  assign fc_out_valid = bypass_valid_q;
+  assign fc_out_pix   = out_pix_q;
 
   // frame done
   egb_fifo #(

@@ -9,7 +9,9 @@ module egb_line_map
     input  logic                             wb_fc_line_valid,
     input  egb_line_done_t                   wb_fc_line,
     input  logic           [    COORD_W-1:0] lookup_line,
-    output logic                             lookup_init
+    output logic                             lookup_init,
+    input  logic           [    COORD_W-1:0] lookup_next_line,
+    output logic                             lookup_next_init
 );
 
   // a guard older than this is dropped, long after every earlier frame closed
@@ -67,5 +69,19 @@ module egb_line_map
   end
 
   assign lookup_init = lookup_map[lookup_line];
+
+  // the bit as it will read after this clock, for a lookup that is registered
+  always_comb begin
+    lookup_next_init = lookup_map[lookup_next_line];
+    if (invalidate) begin
+      lookup_next_init = 1'b1;
+    end else if (wb_fc_line_valid && report_in_range && (wb_fc_line.line == lookup_next_line)) begin
+      if (wb_fc_line.error) begin
+        lookup_next_init = 1'b1;
+      end else if (report_current) begin
+        lookup_next_init = 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -3,13 +3,14 @@ module line_map_fv
 #(
     parameter int unsigned MAX_AGE = 64
 ) (
-    input logic                             clk,
-    input logic                             commit,
-    input logic                             commit_invalidate,
-    input logic                             wb_fc_line_valid,
-    input egb_line_done_t                   wb_fc_line,
-    input logic           [    COORD_W-1:0] lookup_line,
-    input logic           [    COORD_W-1:0] line_choice
+    input logic                         clk,
+    input logic                         commit,
+    input logic                         commit_invalidate,
+    input logic                         wb_fc_line_valid,
+    input egb_line_done_t               wb_fc_line,
+    input logic           [COORD_W-1:0] lookup_line,
+    input logic           [COORD_W-1:0] lookup_next_line,
+    input logic           [COORD_W-1:0] line_choice
 );
 
   localparam int unsigned DIST_W = 8;
@@ -17,6 +18,7 @@ module line_map_fv
   logic rst_n = 1'b0;
   logic invalidate;
   logic lookup_init;
+  logic lookup_next_init;
   logic [FRAME_SEQ_W-1:0] seq_q;
   logic [FRAME_SEQ_W-1:0] report_age;
   logic [COORD_W-1:0] line_q;
@@ -72,7 +74,9 @@ module line_map_fv
       .wb_fc_line_valid(wb_fc_line_valid),
       .wb_fc_line      (wb_fc_line),
       .lookup_line     (lookup_line),
-      .lookup_init     (lookup_init)
+      .lookup_init     (lookup_init),
+      .lookup_next_line(lookup_next_line),
+      .lookup_next_init(lookup_next_init)
   );
 
   // frames since the last invalidation, counted without wrap
@@ -116,10 +120,10 @@ module line_map_fv
   // design bit of the chosen line, one cycle back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      design_prev_q <= 1'b1;
+      design_prev_q   <= 1'b1;
       clear_allowed_q <= 1'b0;
     end else begin
-      design_prev_q <= u_dut.map_q[line_q];
+      design_prev_q   <= u_dut.map_q[line_q];
       clear_allowed_q <= clear_allowed && (wb_fc_line.line == line_q);
     end
   end
@@ -128,11 +132,13 @@ module line_map_fv
     if (rst_n) begin
       map_clear_rule : assert (!(design_prev_q && !u_dut.map_q[line_q]) || clear_allowed_q);
       map_matches_spec : assert ((lookup_line != line_q) || (lookup_init == spec_q));
+      next_matches_spec : assert ((lookup_next_line != line_q) || (lookup_next_init == spec_d));
 
       // strengthening for induction
       map_bit_state : assert (u_dut.map_q[line_q] == spec_q);
       guard_only_after_invalidate : assert (!u_dut.guard_q || seen_q);
-      guard_distance : assert (!u_dut.guard_q || ((seq_q - u_dut.guard_seq_q) == dist_q) &&
+      guard_distance :
+      assert (!u_dut.guard_q || ((seq_q - u_dut.guard_seq_q) == dist_q) &&
           (dist_q <= DIST_W'(MAX_AGE)));
       guard_dropped_late : assert (u_dut.guard_q || !seen_q || (dist_q >= DIST_W'(MAX_AGE)));
     end
