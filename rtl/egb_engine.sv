@@ -34,6 +34,8 @@ module egb_engine
   localparam int unsigned OUT_CREDIT_W = $clog2(OUT_CREDITS + 1);
   localparam int unsigned FLIGHT_W = $clog2(LAST_STAGE + 2);
   localparam logic [VAR12_W-1:0] VAR12_MAX = '1;
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
   // frame constants, from the engine's own fields of the configuration, with the variance
   // initial value clamped only to the ceiling and the slot 1 and 2 floor left unset
@@ -75,6 +77,66 @@ module egb_engine
     return result;
   endfunction
 
+  // input skids
+  logic fc_skid_valid;
+  logic fc_skid_take;
+  egb_pix_t fc_skid_pix;
+  logic fetch_skid_valid;
+  logic fetch_skid_take;
+  logic fetch_skid_drop;
+  egb_fetch_rec_t fetch_skid_rec;
+  logic fetch_cut_q;
+  // only the bound checker reads them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SKID_COUNT_W-1:0] fc_skid_count;
+  logic [SKID_COUNT_W-1:0] fetch_skid_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // input skids
+  egb_fifo #(
+      .WIDTH($bits(egb_pix_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_fc_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fc_eng_valid),
+      .push_ready(fc_eng_ready),
+      .push_data (fc_eng_pix),
+      .pop_valid (fc_skid_valid),
+      .pop_ready (fc_skid_take),
+      .pop_data  (fc_skid_pix),
+      .count     (fc_skid_count)
+  );
+
+  egb_fifo #(
+      .WIDTH($bits(egb_fetch_rec_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_fetch_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fetch_eng_valid),
+      .push_ready(fetch_eng_ready),
+      .push_data (fetch_eng_rec),
+      .pop_valid (fetch_skid_valid),
+      .pop_ready (fetch_skid_take),
+      .pop_data  (fetch_skid_rec),
+      .count     (fetch_skid_count)
+  );
+
+  // The fetch flushes its records on the clock after a cut is issued, and can hand over
+  // one more on that clock, so the skid is emptied over that clock and the next.
+  logic fetch_cut_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_cut_late_q <= 1'b0;
+    end else begin
+      fetch_cut_late_q <= fetch_cut_q;
+    end
+  end
+
+  assign fetch_skid_drop = fetch_cut_q || fetch_cut_late_q;
+
   // issue
   logic hold_valid_q;
   egb_pix_t hold_pix_q;
@@ -114,29 +176,29 @@ module egb_engine
   logic cut_issue;
   logic issue_sof;
 
-  assign fc_cut = fc_eng_valid && fc_eng_pix.cut;
-  assign fc_odd = fc_eng_valid && !fc_eng_pix.cut && fc_eng_pix.x[0];
-  assign fc_even = fc_eng_valid && !fc_eng_pix.cut && !fc_eng_pix.x[0];
+  assign fc_cut = fc_skid_valid && fc_skid_pix.cut;
+  assign fc_odd = fc_skid_valid && !fc_skid_pix.cut && fc_skid_pix.x[0];
+  assign fc_even = fc_skid_valid && !fc_skid_pix.cut && !fc_skid_pix.x[0];
   assign slot_free = !odd_valid_q;
   assign half_pair = fc_cut;
 
   // a frame starts only once every sample of the previous frame has reached the tracker, so
   // trk_eng_ready already reflects that frame's end
   assign head_empty = !odd_valid_q && !valid_s0 && (valid_head_q == '0) && !trk_valid_q;
-  assign sof_clear = !fc_eng_pix.sof
-      || (trk_eng_ready && head_empty && flight_empty_q[fc_eng_pix.parity]);
+  assign sof_clear = !fc_skid_pix.sof
+      || (trk_eng_ready && head_empty && flight_empty_q[fc_skid_pix.parity]);
 
   // the even pixel is issued with its record and both output credits, and waits for its odd
   // pixel so that the pair enters the pipeline on two consecutive cycles
-  assign even_issue = fc_even && !hold_valid_q && fetch_eng_valid && wb_credit_one_q
+  assign even_issue = fc_even && !hold_valid_q && fetch_skid_valid && wb_credit_one_q
       && out_credit_two_q && sof_clear;
   assign pair_launch = hold_valid_q && slot_free && (fc_odd || fc_cut);
   assign odd_issue = pair_launch && !half_pair;
   assign cut_issue = !hold_valid_q && slot_free && fc_cut && wb_credit_one_q && out_credit_one_q;
-  assign issue_sof = even_issue && fc_eng_pix.sof;
+  assign issue_sof = even_issue && fc_skid_pix.sof;
 
-  assign fc_eng_ready = even_issue || odd_issue || cut_issue;
-  assign fetch_eng_ready = even_issue;
+  assign fc_skid_take = even_issue || odd_issue || cut_issue;
+  assign fetch_skid_take = even_issue || fetch_skid_drop;
 
   // pair decisions
   egb_pix_t odd_pix;
@@ -144,7 +206,7 @@ module egb_engine
   egb_gain_t gain_frame;
 
   always_comb begin
-    odd_pix = fc_eng_pix;
+    odd_pix = fc_skid_pix;
     if (half_pair) begin
       odd_pix = '0;
       odd_pix.pad = 1'b1;
@@ -180,7 +242,7 @@ module egb_engine
 
   // the held gain is only loaded when the pixel is issued, so the start of frame alone picks the
   // tracker's gain and the issue decision stays off this path
-  assign gain_frame = fc_eng_pix.sof ? trk_eng_gain : gain_q;
+  assign gain_frame = fc_skid_pix.sof ? trk_eng_gain : gain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,11 +254,11 @@ module egb_engine
 
   always_ff @(posedge clk) begin
     if (even_issue) begin
-      hold_pix_q <= fc_eng_pix;
-      hold_rec_q <= fetch_eng_rec;
+      hold_pix_q <= fc_skid_pix;
+      hold_rec_q <= fetch_skid_rec;
       hold_gain_q <= gain_frame.gain;
-      hold_line_init_q <= (fc_eng_pix.line >= gain_frame.init_line);
-      hold_line_fresh_q <= (fc_eng_pix.line >= gain_frame.fresh_line);
+      hold_line_init_q <= (fc_skid_pix.line >= gain_frame.init_line);
+      hold_line_fresh_q <= (fc_skid_pix.line >= gain_frame.fresh_line);
     end
   end
 
@@ -321,7 +383,7 @@ module egb_engine
       snap_q <= '0;
       gain_q <= '0;
     end else if (issue_sof) begin
-      snap_q[fc_eng_pix.parity] <= fc_snap[fc_eng_pix.parity];
+      snap_q[fc_skid_pix.parity] <= fc_snap[fc_skid_pix.parity];
       gain_q <= trk_eng_gain;
     end
   end
@@ -343,11 +405,11 @@ module egb_engine
 
   always_ff @(posedge clk) begin
     if (issue_sof) begin
-      const_parity_q <= fc_eng_pix.parity;
+      const_parity_q <= fc_skid_pix.parity;
       const_early_q <= frame_constants(
-          fc_snap[fc_eng_pix.parity].cfg, fc_snap[fc_eng_pix.parity].seq
+          fc_snap[fc_skid_pix.parity].cfg, fc_snap[fc_skid_pix.parity].seq
       );
-      const_floor12_q <= floor12_wide(fc_snap[fc_eng_pix.parity].cfg);
+      const_floor12_q <= floor12_wide(fc_snap[fc_skid_pix.parity].cfg);
     end
   end
 
@@ -368,8 +430,8 @@ module egb_engine
     if (!rst_n) begin
       cut_line_q <= '0;
     end else if (cut_issue || even_issue || odd_issue) begin
-      cut_line_q <= (cut_issue || fc_eng_pix.eof) ? '0
-          : (fc_eng_pix.eol ? fc_eng_pix.line + COORD_W'(1) : fc_eng_pix.line);
+      cut_line_q <= (cut_issue || fc_skid_pix.eof) ? '0
+          : (fc_skid_pix.eol ? fc_skid_pix.line + COORD_W'(1) : fc_skid_pix.line);
     end
   end
 
@@ -410,7 +472,7 @@ module egb_engine
       issue_model = hold_rec_q.rec.pix0;
       issue_gain = hold_pair_gain;
     end else begin
-      issue_beat.pix = fc_eng_pix;
+      issue_beat.pix = fc_skid_pix;
       issue_beat.pix.line = cut_line_q;
       issue_beat.odd = 1'b0;
       issue_beat.phantom = 1'b0;
@@ -441,7 +503,7 @@ module egb_engine
   assign flight_out[1] = valid_last && parity_last;
 
   assign load_parity = odd_valid_q ? odd_beat_q.pix.parity
-      : (pair_launch ? hold_pix_q.parity : fc_eng_pix.parity);
+      : (pair_launch ? hold_pix_q.parity : fc_skid_pix.parity);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,21 +531,20 @@ module egb_engine
   end
 
   logic read_error_q;
-  logic fetch_cut_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_error_q <= 1'b0;
       fetch_cut_q  <= 1'b0;
     end else begin
-      read_error_q <= even_issue && fetch_eng_rec.err;
+      read_error_q <= even_issue && fetch_skid_rec.err;
       fetch_cut_q  <= cut_issue;
     end
   end
 
   assign eng_regs_read_error = read_error_q;
   assign eng_fetch_cut = fetch_cut_q;
-  assign eng_fc_idle = !hold_valid_q && !odd_valid_q && (&flight_empty_q);
+  assign eng_fc_idle = !fc_skid_valid && !fetch_skid_valid && !hold_valid_q && !odd_valid_q && (&flight_empty_q);
 
   // stages 1 to 28
   egb_engine_pipe u_pipe (

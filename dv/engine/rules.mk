@@ -15,7 +15,7 @@ ENGINE_ROOMY_CREDITS := 64 64
 
 $(ENGINE_BUILD)/files.f: rtl/engine.f
 	mkdir -p $(ENGINE_BUILD)
-	{ grep -q 'egb_pkg\.sv' rtl/engine.f || echo rtl/egb_pkg.sv; cat rtl/engine.f; } > $@
+	{ grep -q 'egb_pkg\.sv' rtl/engine.f || echo rtl/egb_pkg.sv; grep -q 'egb_fifo\.sv' rtl/engine.f || echo rtl/egb_fifo.sv; cat rtl/engine.f; } > $@
 
 # $(1) build name, $(2) writeback credits, $(3) output credits
 define ENGINE_HARNESS
