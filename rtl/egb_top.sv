@@ -118,7 +118,6 @@ module egb_top
   logic fc_regs_cut_frame;
   logic fc_regs_frame_start;
   logic fc_regs_frame_done;
-  logic fc_eng_sof;
 
   // fetch
   logic fetch_fc_idle;
@@ -166,8 +165,6 @@ module egb_top
   logic out_fc_eof;
 
   // mask chain
-  logic gate_eng_valid;
-  logic eng_gate_ready;
   logic fork_eng_credit;
   logic fork_shadow_valid;
   logic shadow_fork_ready;
@@ -267,6 +264,8 @@ module egb_top
       .out_fc_idle        (out_fc_idle),
       .eng_fc_idle        (eng_fc_idle),
       .out_fc_eof         (out_fc_eof),
+      .stats_gate_start   (stats_gate_start),
+      .denoise_gate_start (denoise_gate_start),
       .fc_regs_overflow   (fc_regs_overflow),
       .fc_regs_short_line (fc_regs_short_line),
       .fc_regs_long_line  (fc_regs_long_line),
@@ -316,8 +315,8 @@ module egb_top
   ) u_engine (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .fc_eng_valid       (gate_eng_valid),
-      .fc_eng_ready       (eng_gate_ready),
+      .fc_eng_valid       (fc_eng_valid),
+      .fc_eng_ready       (fc_eng_ready),
       .fc_eng_pix         (fc_eng_pix),
       .fc_snap            (fc_snap),
       .fetch_eng_valid    (fetch_eng_valid),
@@ -400,21 +399,6 @@ module egb_top
       .m_axis_video_tlast (out_video_tlast),
       .out_fc_idle        (out_idle),
       .out_fc_eof         (out_eof)
-  );
-
-  // snapshot hold: at most two frames ahead of the chain's first beat
-  assign fc_eng_sof = fc_eng_pix.sof && !fc_eng_pix.cut;
-
-  egb_stats_gate u_stats_gate (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .fc_gate_valid     (fc_eng_valid),
-      .gate_fc_ready     (fc_eng_ready),
-      .fc_gate_sof       (fc_eng_sof),
-      .gate_eng_valid    (gate_eng_valid),
-      .eng_gate_ready    (eng_gate_ready),
-      .stats_gate_start  (stats_gate_start),
-      .denoise_gate_start(denoise_gate_start)
   );
 
   // mask chain
