@@ -15,8 +15,17 @@ module egb_engine_chk
     input logic                                               fc_eng_valid,
     input logic                                               fc_eng_ready,
     input egb_pix_t                                           fc_eng_pix,
-    input logic                                               fetch_eng_valid,
     input logic                                               fetch_eng_ready,
+    input logic                                               fc_skid_valid,
+    input logic                                               fc_skid_take,
+    input egb_pix_t                                           fc_skid_pix,
+    input logic              [             1:0]               fc_skid_count,
+    input logic                                               fetch_skid_valid,
+    input logic                                               fetch_skid_take,
+    input logic                                               fetch_skid_drop,
+    input egb_fetch_rec_t                                     fetch_skid_rec,
+    input logic              [             1:0]               fetch_skid_count,
+    input logic                                               fetch_cut_late_q,
     input logic                                               eng_wb_valid,
     input egb_wb_rec_t                                        eng_wb_rec,
     input logic                                               eng_out_valid,
@@ -200,14 +209,51 @@ module egb_engine_chk
       (flight_empty_q[0] == (flight_q[0] == '0)) && (flight_empty_q[1] == (flight_q[1] == '0)))
   else $error("empty flag differs from the beats in flight");
 
+  // input skids
+  localparam int unsigned SKID_DEPTH = 2;
+
+  egb_pix_t fc_skid_pix_prev_q;
+  egb_fetch_rec_t fetch_skid_rec_prev_q;
+
+  always_ff @(posedge clk) begin
+    fc_skid_pix_prev_q <= fc_skid_pix;
+    fetch_skid_rec_prev_q <= fetch_skid_rec;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fc_skid_count <= 2'(SKID_DEPTH)) && (fetch_skid_count <= 2'(SKID_DEPTH)))
+  else $error("input skid over its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fc_eng_ready == (fc_skid_count != 2'(SKID_DEPTH)))
+      && (fetch_eng_ready == (fetch_skid_count != 2'(SKID_DEPTH))))
+  else $error("input ready not taken from the skid count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_skid_valid && !fc_skid_take |=> fc_skid_valid && (fc_skid_pix == fc_skid_pix_prev_q))
+  else $error("pixel skid head changed before it was issued");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_skid_valid && !fetch_skid_take |=> fetch_skid_valid
+      && (fetch_skid_rec == fetch_skid_rec_prev_q))
+  else $error("record skid head changed before it was issued");
+
+  // records of a cut frame are dropped, and the next frame's arrive later
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_cut_late_q |=> fetch_skid_count == '0)
+  else $error("record of a cut frame left in the skid");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_skid_drop |-> !(fc_skid_valid && fc_skid_take && !fc_skid_pix.cut))
+  else $error("pixel issued while the records of a cut frame are dropped");
+
   // issue rules
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_eng_valid && fetch_eng_ready |-> fc_eng_valid && fc_eng_ready && !fc_eng_pix.cut
-      && !fc_eng_pix.x[0])
+      fetch_skid_valid && fetch_skid_take && !fetch_skid_drop |-> fc_skid_valid && fc_skid_take
+      && !fc_skid_pix.cut && !fc_skid_pix.x[0])
   else $error("record popped without its even pixel");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_eng_valid && fc_eng_ready && fc_eng_pix.sof |-> trk_eng_ready)
+      fc_skid_valid && fc_skid_take && fc_skid_pix.sof |-> trk_eng_ready)
   else $error("frame issued while the tracker is busy");
 
   // frame constants are written one cycle after the first pixel of their frame is issued
@@ -227,10 +273,11 @@ module egb_engine_chk
 
   // the frame controller delivers pixels in pairs
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_eng_valid && !fc_eng_pix.cut |-> (fc_eng_pix.x[0] == hold_valid_q))
+      fc_skid_valid && !fc_skid_pix.cut |-> (fc_skid_pix.x[0] == hold_valid_q))
   else $error("pixel out of pair order from the frame controller");
 
-  // the line map is read as the pixel is taken, so init alone may change while it waits
+  // the line map is read as the pixel leaves the frame controller, so init alone may change
+  // while it waits
   egb_pix_t fc_pix_stable;
 
   always_comb begin

@@ -23,6 +23,13 @@ module egb_frame_ctrl_chk
     input logic                          fc_eng_valid,
     input logic                          fc_eng_ready,
     input egb_pix_t                      fc_eng_pix,
+    input logic                          eng_valid_q,
+    input logic                          bypass_valid_q,
+    input logic                          gate_fc_ready,
+    input logic                          out_pop,
+    input logic                          out_take,
+    input logic                          map_init,
+    input egb_pix_t                      out_pix_q,
     input logic                          fc_fetch_start,
     input logic                          fc_out_valid,
     input logic                          fc_out_ready,
@@ -53,8 +60,8 @@ module egb_frame_ctrl_chk
   logic [2:0] frames_queued_q;
   logic [3:0] model_open_q;
 
-  // the line map is read as the beat leaves, so init alone may change while
-  // a beat waits for the engine
+  // the line map bit is refreshed while a beat waits in the output register, so
+  // init alone may change while it waits for the engine
   always_comb begin
     eng_pix_stable = fc_eng_pix;
     eng_pix_stable.init = 1'b0;
@@ -68,8 +75,10 @@ module egb_frame_ctrl_chk
   logic [2:0] wb_closed_count_prev_q;
   egb_pix_t eng_pix_stable_prev_q;
   egb_pix_t fc_out_pix_prev_q;
+  egb_pix_t out_pix_prev_q;
 
   always_ff @(posedge clk) begin
+    out_pix_prev_q <= out_pix_q;
     fifo_count_prev_q <= fifo_count;
     out_eof_count_prev_q <= out_eof_count_q;
     wb_closed_count_prev_q <= wb_closed_count_q;
@@ -164,8 +173,7 @@ module egb_frame_ctrl_chk
       fc_fetch_start |-> model_open_q < 4'(MODEL_FRAMES_OPEN))
   else $error("model frame started with four model frames open at the writeback");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wb_fc_closed |-> model_open_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) wb_fc_closed |-> model_open_q != '0)
   else $error("writeback close without an open model frame");
 
   // pipeline and handshakes
@@ -182,5 +190,26 @@ module egb_frame_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_out_valid && !fc_out_ready |=> fc_out_valid && (fc_out_pix == fc_out_pix_prev_q))
   else $error("bypass beat changed before it was taken");
+
+  // output register
+  assert property (@(posedge clk) disable iff (!rst_n) !(eng_valid_q && bypass_valid_q))
+  else $error("output register holds an engine and a bypass beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_pop |-> !(eng_valid_q || bypass_valid_q) || out_take)
+  else $error("output register overwritten before its beat was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_valid_q || bypass_valid_q) && !out_take |=> (eng_valid_q || bypass_valid_q)
+      && (out_pix_q == out_pix_prev_q))
+  else $error("output register beat changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_eng_valid |-> eng_valid_q && (fc_eng_ready == gate_fc_ready))
+  else $error("engine handshake not passed through the snapshot hold");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_valid_q |-> fc_eng_pix.init == (!out_pix_q.cut && (out_pix_q.init || map_init)))
+  else $error("registered init differs from the line map as it stands");
 
 endmodule

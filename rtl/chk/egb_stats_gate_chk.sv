@@ -85,11 +85,11 @@ endmodule
 bind egb_top egb_stats_gate_chk u_stats_gate_chk (
     .clk               (clk),
     .rst_n             (rst_sync_n),
-    .sof_fire          (u_stats_gate.sof_fire),
+    .sof_fire          (u_frame_ctrl.u_stats_gate.sof_fire),
     .stats_gate_start  (stats_gate_start),
     .denoise_gate_start(denoise_gate_start),
-    .ahead_q           (u_stats_gate.ahead_q),
-    .denoise_ahead_q   (u_stats_gate.denoise_ahead_q),
+    .ahead_q           (u_frame_ctrl.u_stats_gate.ahead_q),
+    .denoise_ahead_q   (u_frame_ctrl.u_stats_gate.denoise_ahead_q),
     .frame_parity      (fc_eng_pix.parity),
     .fc_snap           (fc_snap),
     .eng_snap          (eng_snap)

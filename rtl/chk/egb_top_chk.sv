@@ -103,7 +103,7 @@ bind egb_top egb_top_chk u_top_chk (
     .fc_out_sof         (fc_out_pix.sof),
     .fc_eng_valid       (fc_eng_valid),
     .fc_eng_ready       (fc_eng_ready),
-    .fc_eng_sof         (fc_eng_sof),
+    .fc_eng_sof         (fc_eng_pix.sof && !fc_eng_pix.cut),
     .fork_denoise_valid (fork_denoise_valid),
     .out_idle           (out_idle),
     .denoise_idle       (denoise_idle),
