@@ -20,7 +20,7 @@ $(ENGINE_BUILD)/files.f: rtl/engine.f
 # $(1) build name, $(2) writeback credits, $(3) output credits
 define ENGINE_HARNESS
 $(ENGINE_BUILD)/$(1)/Vegb_engine: $(ENGINE_BUILD)/files.f $(ENGINE_RTL) \
-    $(ENGINE_CHECKER) $(ENGINE_TB_SOURCES) $(ENGINE_TB_HEADERS)
+    $(ENGINE_CHECKER) $(ENGINE_TB_SOURCES) $(ENGINE_TB_HEADERS) dv/engine/engine.vlt
 	rm -rf $(ENGINE_BUILD)/$(1)
 	mkdir -p $(ENGINE_BUILD)/$(1)
 	$(SIM_VERILATE) --cc --exe --build -j 1 --assert -Wno-fatal \
@@ -28,7 +28,7 @@ $(ENGINE_BUILD)/$(1)/Vegb_engine: $(ENGINE_BUILD)/files.f $(ENGINE_RTL) \
 	  -GWB_CREDITS=$(2) -GOUT_CREDITS=$(3) \
 	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/engine \
 	  -DWB_CREDITS=$(2) -DOUT_CREDITS=$(3)" \
-	  -f $(ENGINE_BUILD)/files.f $(ENGINE_CHECKER) \
+	  dv/engine/engine.vlt -f $(ENGINE_BUILD)/files.f $(ENGINE_CHECKER) \
 	  $(abspath $(ENGINE_TB_SOURCES))
 endef
 

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vegb_engine.h"
+#include "Vegb_engine___024root.h"
 #include "egb_layout.h"
 #include "egb_model.h"
 #include "egb_scene.h"
@@ -28,7 +29,7 @@ namespace {
 using egb::Layout;
 using egb::Packed;
 
-// Cycles from the odd pixel or cut marker being taken to each output, as in
+// Cycles from the odd pixel or cut marker being issued to each output, as in
 // Microarchitecture, Pipelines and latencies, and the E of Video streams and
 // frames, Minimum blanking. The cut marker keeps the offsets from a pair that
 // Pixel processing, Issue and latency gives it.
@@ -37,6 +38,10 @@ constexpr uint64_t kOddLatency = 12;
 constexpr uint64_t kRecordLatency = 30;
 constexpr uint64_t kCutLatency = kEvenLatency;
 constexpr uint64_t kCutRecordLatency = kRecordLatency - 1;
+
+// beats and records the engine takes ahead of their issue, as in Microarchitecture,
+// Unit interfaces
+constexpr size_t kSkidDepth = 2;
 
 // outputs timed against the issue of their pair
 enum Output {
@@ -143,6 +148,7 @@ struct Fetch {
   uint32_t reserved = 0;
   // pixels to freeze so that their record reaches the sort unchanged
   bool still[2] = {false, false};
+  int frame = 0;
 };
 
 // the tracker's gains as the engine takes them
@@ -348,6 +354,12 @@ class Bench {
 
   size_t beat_index_ = 0;
   size_t fetch_index_ = 0;
+  // beat at the head of the engine's input skid, the next to be issued
+  size_t issue_index_ = 0;
+  // cut markers before each frame, and records of a cut frame past its marker
+  std::vector<uint32_t> cuts_before_frame_;
+  bool stale_valid_ = false;
+  uint64_t stale_offered_ = 0;
   bool beat_valid_ = false;
   bool fetch_valid_ = false;
   int gap_run_ = 0;
@@ -393,10 +405,10 @@ class Bench {
   };
   LatencyRange latency_[kOutputs];
 
-  // records the engine may have taken once the current beat is issued
+  // records the engine may have issued once the beat at its skid head is issued
   size_t popped_limit() const {
-    return beat_index_ < pairs_before_beat_.size() ? pairs_before_beat_[beat_index_]
-                                                   : fetches_.size();
+    return issue_index_ < pairs_before_beat_.size() ? pairs_before_beat_[issue_index_]
+                                                    : fetches_.size();
   }
 };
 
@@ -799,6 +811,7 @@ void Bench::build() {
       }
       // keep the matching pixel near the record of a pair
       Fetch fetch = random_fetch(frame.cfg, pc.pix);
+      fetch.frame = f;
       for (int p = 0; p < (pc.half ? 1 : 2); ++p) {
         if (fetch.still[p] && !pc.pix[p].pad) {
           pc.pix[p].freeze = true;
@@ -1134,9 +1147,6 @@ void Bench::drive() {
     } else {
       beat_valid_ = true;
       const Beat& beat = beats_[beat_index_];
-      // a half pair enters when its marker arrives, and the marker itself
-      // may then wait for credits, so the pair is timed from here
-      if (beat.half_pair >= 0) taken_[beat.half_pair] = cycle_;
       if (beat.pix.sof) write_snap(beat.frame);
     }
   }
@@ -1161,8 +1171,24 @@ void Bench::drive() {
     write_port(d.fc_eng_pix, v);
   }
 
-  // fetch records with random gaps
-  if (!fetch_valid_ && fetch_index_ < fetches_.size()) {
+  // As the fetch does, records of the frame after a cut are offered only after
+  // eng_fetch_cut, and until then random records past the cut may be offered,
+  // which the engine must drop.
+  const bool fetch_behind_cut =
+      fetch_index_ < fetches_.size() &&
+      cuts_before_frame_[fetches_[fetch_index_].frame] > seen_fetch_cuts_;
+  if (!fetch_behind_cut) stale_valid_ = false;
+  if (!fetch_valid_ && fetch_behind_cut) {
+    if (!stale_valid_ && rng_.below(100) < 30) {
+      stale_valid_ = true;
+      ++stale_offered_;
+      const Layout& l = egb::fetch_layout();
+      Packed v(l.width());
+      v.set(l, "err", rng_.below(2));
+      set_record(v, l.lsb("rec"), random_fetch(frames_[0].cfg, pairs_[0].pix).rec, 0);
+      write_port(d.fetch_eng_rec, v);
+    }
+  } else if (!fetch_valid_ && fetch_index_ < fetches_.size()) {
     if (fetch_gap_run_ > 0) {
       --fetch_gap_run_;
     } else if (rng_.below(100) < (mode_ == 2 ? 2 : 25)) {
@@ -1171,7 +1197,8 @@ void Bench::drive() {
       fetch_valid_ = true;
     }
   }
-  d.fetch_eng_valid = fetch_valid_;
+  if (fetch_valid_) stale_valid_ = false;
+  d.fetch_eng_valid = fetch_valid_ || stale_valid_;
   if (fetch_valid_) {
     const Layout& l = egb::fetch_layout();
     const Fetch& f = fetches_[fetch_index_];
@@ -1218,7 +1245,7 @@ void Bench::drive() {
 void Bench::sample() {
   Vegb_engine& d = *dut_;
 
-  // frame controller handshake
+  // frame controller handshake, into the engine's input skid
   if (d.fc_eng_valid && !d.fc_eng_ready) {
     const Beat& beat = beats_[beat_index_];
     ++refused_;
@@ -1230,7 +1257,33 @@ void Bench::sample() {
     }
   }
   if (d.fc_eng_valid && d.fc_eng_ready) {
-    const Beat& beat = beats_[beat_index_];
+    ++issued_beats_;
+    ++beat_index_;
+    beat_valid_ = false;
+    ++checks_;
+    if (beat_index_ > issue_index_ + kSkidDepth) {
+      fail("frame controller beat taken with the input skid full");
+    }
+  }
+
+  // issue from the skid heads
+  const Vegb_engine___024root& root = *d.rootp;
+  const bool skid_valid = root.egb_engine__DOT__fc_skid_valid;
+  const bool skid_take = root.egb_engine__DOT__fc_skid_take;
+  const bool record_drop = root.egb_engine__DOT__fetch_skid_drop;
+  const bool record_issue =
+      root.egb_engine__DOT__fetch_skid_valid && root.egb_engine__DOT__fetch_skid_take &&
+      !record_drop;
+  if (skid_valid && issue_index_ < beats_.size()) {
+    // a half pair enters when its marker reaches the skid head, and the marker
+    // itself may then wait for credits, so the pair is timed from here
+    const Beat& head = beats_[issue_index_];
+    if (head.half_pair >= 0 && taken_[head.half_pair] == kNotTaken) {
+      taken_[head.half_pair] = cycle_;
+    }
+  }
+  if (skid_take && issue_index_ < beats_.size()) {
+    const Beat& beat = beats_[issue_index_];
     const bool even_pixel = !beat.cut && (beat.pix.x & 1) == 0;
     ++checks_;
     if (beat.pix.sof) {
@@ -1254,15 +1307,14 @@ void Bench::sample() {
       }
     }
     ++checks_;
-    if (even_pixel != static_cast<bool>(d.fetch_eng_valid && d.fetch_eng_ready)) {
+    if (even_pixel != record_issue) {
       // reported once, with the count at the end
       if (pop_mismatches_++ == 0) {
         char text[160];
         std::snprintf(text, sizeof text,
-                      "fetch pop %d does not coincide with issue of %s pixel "
+                      "record issue %d does not coincide with issue of %s pixel "
                       "x %u line %u",
-                      d.fetch_eng_valid && d.fetch_eng_ready,
-                      beat.cut ? "marker" : (even_pixel ? "even" : "odd"),
+                      record_issue, beat.cut ? "marker" : (even_pixel ? "even" : "odd"),
                       beat.pix.x, beat.pix.line);
         fail(text);
       }
@@ -1274,20 +1326,23 @@ void Bench::sample() {
       taken_[beat.pair] = cycle_;
     }
     if (beat.cut || beat.pix.eof) last_final_issue_ = cycle_;
-    ++issued_beats_;
-    ++beat_index_;
-    beat_valid_ = false;
-  } else if (d.fetch_eng_valid && d.fetch_eng_ready) {
+    ++issue_index_;
+  } else if (skid_take) {
     ++checks_;
-    if (pop_mismatches_++ == 0) fail("fetch record popped without a pixel issue");
+    fail("beat issued that was never taken");
+  } else if (record_issue) {
+    ++checks_;
+    if (pop_mismatches_++ == 0) fail("record issued without a pixel issue");
   }
-  if (d.fetch_eng_valid && d.fetch_eng_ready && fetch_index_ >= popped_limit()) {
+  if (d.fetch_eng_valid && d.fetch_eng_ready && fetch_valid_ &&
+      fetch_index_ >= popped_limit() + kSkidDepth) {
     ++checks_;
-    fail("fetch record popped ahead of its pair");
+    fail("fetch record taken more than the skid ahead of its pair");
   }
   if (d.fetch_eng_valid && d.fetch_eng_ready) {
-    ++fetch_index_;
+    if (fetch_valid_) ++fetch_index_;
     fetch_valid_ = false;
+    stale_valid_ = false;
   }
 
   if (d.eng_fetch_cut) {
@@ -1416,6 +1471,11 @@ void Bench::sample() {
 
 int Bench::run() {
   build();
+  cuts_before_frame_.assign(frame_count_ + 1, 0);
+  for (const Beat& beat : beats_) {
+    if (beat.cut) ++cuts_before_frame_[beat.frame + 1];
+  }
+  for (int f = 1; f <= frame_count_; ++f) cuts_before_frame_[f] += cuts_before_frame_[f - 1];
   context_ = std::make_unique<VerilatedContext>();
   context_->fatalOnError(false);
   dut_ = std::make_unique<Vegb_engine>(context_.get());
@@ -1502,6 +1562,8 @@ int Bench::run() {
   }
   ++checks_;
   if (!d.eng_fc_idle) fail("eng_fc_idle low after the last output");
+  ++checks_;
+  if (exp_cuts_ != 0 && stale_offered_ == 0) fail("no record past a cut was offered");
   ++checks_;
   if (fetch_index_ != fetches_.size()) {
     char text[100];

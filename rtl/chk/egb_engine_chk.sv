@@ -15,6 +15,7 @@ module egb_engine_chk
     input logic                                               fc_eng_valid,
     input logic                                               fc_eng_ready,
     input egb_pix_t                                           fc_eng_pix,
+    input logic                                               fetch_eng_valid,
     input logic                                               fetch_eng_ready,
     input logic                                               fc_skid_valid,
     input logic                                               fc_skid_take,
@@ -214,8 +215,10 @@ module egb_engine_chk
 
   egb_pix_t fc_skid_pix_prev_q;
   egb_fetch_rec_t fetch_skid_rec_prev_q;
+  logic fetch_push_prev_q;
 
   always_ff @(posedge clk) begin
+    fetch_push_prev_q <= fetch_eng_valid && fetch_eng_ready;
     fc_skid_pix_prev_q <= fc_skid_pix;
     fetch_skid_rec_prev_q <= fetch_skid_rec;
   end
@@ -238,8 +241,9 @@ module egb_engine_chk
       && (fetch_skid_rec == fetch_skid_rec_prev_q))
   else $error("record skid head changed before it was issued");
 
-  // records of a cut frame are dropped, and the next frame's arrive later
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_cut_late_q |=> fetch_skid_count == '0)
+  // records taken up to the clock of eng_fetch_cut are dropped, one taken after it stays
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_cut_late_q |=> fetch_skid_count == 2'(fetch_push_prev_q))
   else $error("record of a cut frame left in the skid");
 
   assert property (@(posedge clk) disable iff (!rst_n)
