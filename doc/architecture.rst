@@ -40,7 +40,9 @@ Units
      - frame controller and input stage
      - input FIFO (4,096 pixels), overflow drop and count, line and frame
        length checks and recovery, start of frame and config commit, zone
-       flag lookup, line initialization map, bypass routing
+       flag lookup, line initialization map, bypass routing, the output
+       register toward the engine and the output stage, and the snapshot hold
+       (``egb_stats_gate``) behind it
    * - ``egb_fetch``
      - model fetch DMA
      - raster-order reads of pair records, bursts of up to 16 beats split at
@@ -48,11 +50,12 @@ Units
        buffer, in-order delivery, read error marking, fence gate
    * - ``egb_engine``
      - mixture match and update engine
-     - gain rescale, match, rank-0 distance, background decision, weight,
-       mean and variance update, replacement, renormalization, sort, chroma,
-       initialization and packing at fixed latency, one pixel per clock. The
-       issue, credits and frame constants sit in ``egb_engine`` and the
-       stages behind the issue in ``egb_engine_pipe``
+     - two-entry skid buffers on the pixel and record inputs, gain rescale,
+       match, rank-0 distance, background decision, weight, mean and variance
+       update, replacement, renormalization, sort, chroma, initialization and
+       packing at fixed latency, one pixel per clock. The skids, issue,
+       credits and frame constants sit in ``egb_engine`` and the stages
+       behind the issue in ``egb_engine_pipe``
    * - ``egb_tracker``
      - illumination tracker
      - log-ratio histogram of stable pixels, majority test, divider in
@@ -102,8 +105,9 @@ Units
        tile row ends, up to 8 bursts in flight, write error pulses
    * - ``egb_stats_gate``
      - snapshot hold
-     - holds a frame's first pixel at the engine input while two frames are
-       ahead of the statistics unit or of the denoise blender
+     - instantiated in ``egb_frame_ctrl`` behind its output register, holds
+       a frame's first pixel there while two frames are ahead of the
+       statistics unit or of the denoise blender
 
 Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``, FIFOs
 through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every unit has
@@ -126,15 +130,21 @@ Frame snapshots
 The frame controller commits the shadow registers when it pops a start of
 frame from its FIFO, and keeps two snapshots (``egb_snap_t``, with the fields
 of Video streams and frames, Start of frame) indexed by frame parity. Every
-beat carries the parity of its frame. The engine copies the snapshot of a
-parity into its own slot when it issues the first pixel of that frame, and it
-never issues a start of frame of parity ``p`` while a beat of parity ``p`` is
-still in its pipeline. The writeback and the tracker copy the engine's slot
+beat carries the parity of its frame. The controller commits the next frame
+only after the previous start of frame has left its output register. The
+engine copies the snapshot of a parity into its own slot when it issues the
+first pixel of that frame from its input skid, and it never issues a start of
+frame of parity ``p`` while a beat of parity ``p`` is still in its pipeline.
+Every frame holds at least two beats and the skid holds two, so a start of
+frame can only enter the skid once the previous one has been issued, and a
+snapshot slot is never rewritten before the engine has copied it. The writeback and the tracker copy the engine's slot
 (``eng_snap``) when they take the first record or sample of a frame, and the
 units of the post-engine chain when they take the first beat. The chain can
 lag the engine by more than a frame when frames are short, so
 ``egb_stats_gate`` holds the first pixel of a frame as Post-engine chain,
-Chain entry and forks requires.
+Chain entry and forks requires. The hold sits in the frame controller between
+its output register and ``fc_eng_valid``, and counts a frame as ahead once its
+first pixel has entered the engine's skid, which is no later than its issue.
 
 Unit interfaces
 ---------------
@@ -163,13 +173,21 @@ the paths between units.
        last of a frame. ``init`` is set when the pixel's line is marked in
        the line map or a zone holding the pixel has a reset pending, and
        ``freeze`` when an enabled zone holding it is frozen. ``fc_snap[2]``
-       holds the snapshots by parity
+       holds the snapshots by parity. ``fc_eng_valid`` and ``fc_eng_pix``
+       leave the controller's output register, ``fc_eng_valid`` through the
+       snapshot hold, and ``fc_eng_ready`` is the engine's skid not being
+       full. The line map bit in ``init`` is the map as it stands when the
+       beat leaves the controller
    * - fetch to engine
      - ``fetch_eng_valid``, ``fetch_eng_ready`` and ``fetch_eng_rec``
-       (``egb_fetch_rec_t``), one record per pair in address order, popped
-       when the engine issues the even pixel of the pair. When a cut marker
-       follows an even pixel, the pair is completed with its odd pixel
-       treated as padding
+       (``egb_fetch_rec_t``), one record per pair in address order, taken
+       into the engine's record skid while it has room (``fetch_eng_ready``
+       is the skid not being full) and issued with the even pixel of the
+       pair. When a cut marker follows an even pixel, the pair is completed
+       with its odd pixel treated as padding. Records taken up to and
+       including the clock of ``eng_fetch_cut`` belong to the cut frame and
+       are dropped from the skid, and a record taken after that clock is
+       kept
    * - engine to writeback
      - ``eng_wb_valid`` and ``eng_wb_rec`` (``egb_wb_rec_t``) with no ready,
        one record per pair or a cut marker. The engine spends one of its
@@ -233,11 +251,14 @@ Pipelines and latencies
    * - Path
      - As built
    * - input beat to engine
-     - about six clocks through the input FIFO when it is empty. A start of
-       frame costs about four clocks for the commit and the snapshot. The
-       controller runs up to 56 beats ahead of the engine through its zone
-       lookup and output queue, so the next frame's commit and first read
-       overlap the end of the previous frame
+     - about eight clocks to the issue through the input FIFO when it is
+       empty, of which one is the controller's output register and one the
+       engine's pixel skid. A start of frame costs about four clocks for the
+       commit and the snapshot. The controller runs up to 59 beats ahead of
+       the engine's issue, 56 in its zone lookup and output queue, one in its
+       output register and two in the pixel skid, so the next frame's commit
+       and first read overlap the end of the previous frame. A record enters
+       the record skid one clock before it can be issued
    * - engine
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on

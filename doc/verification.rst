@@ -97,7 +97,10 @@ Testbenches
        and roomy credits, each frame drawing a fresh line of 4095, any line,
        or one at or below the init line. Every result, tracker sample and
        record must leave exactly the cycles after its pair's issue that
-       Pixel processing, Issue and latency gives
+       Pixel processing, Issue and latency gives. The issue is read at the
+       head of the engine's input skids. As the fetch does, the testbench
+       offers random records past a cut until ``eng_fetch_cut`` and the
+       engine must drop them
    * - ``test-tracker``, ``test-tracker-reset``
      - gain, init line and fresh line against the library after every frame
        and reset, over static, stepped and dark-walker scenes, directed and

@@ -434,21 +434,25 @@ for a half pair), and ``parity`` from the pair.
 Issue and latency
 ~~~~~~~~~~~~~~~~~
 
-The engine takes an even pixel from the frame controller together with its
-record from the fetch, one writeback credit and two output credits. The pair
-enters the pipeline when its odd pixel or a cut marker arrives, the even pixel
-first and the odd pixel on the next cycle, so the pair's pixels always meet in
-the pipeline. A half pair hands its unused output credit back. A cut marker
-takes one credit of each kind. A pixel with ``sof`` set is taken only while
-``trk_eng_ready`` is high, no beat of its parity is in the pipeline and every
-tracker sample of the previous frame has left the engine.
+The engine takes pixels from the frame controller and records from the fetch
+into two-entry skid buffers, whenever they have room, and issues from their
+heads. A beat or record taken in one clock can be issued in the next. No
+credit is spent when a beat or record enters a skid. The engine issues an even pixel together with its
+record, one writeback credit and two output credits. The pair enters the
+pipeline when its odd pixel or a cut marker reaches the head of the pixel
+skid, the even pixel first and the odd pixel on the next cycle, so the pair's
+pixels always meet in the pipeline. A half pair hands its unused output
+credit back. A cut marker takes one credit of each kind. A pixel with ``sof``
+set is issued only while ``trk_eng_ready`` is high, no beat of its parity is
+in the pipeline and every tracker sample of the previous frame has left the
+engine.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
    * - Output
-     - Cycles after the odd pixel is taken
+     - Cycles after the odd pixel is issued
    * - result and tracker sample of the even pixel
      - 11
    * - result and tracker sample of the odd pixel
@@ -456,12 +460,12 @@ tracker sample of the previous frame has left the engine.
    * - record of the pair
      - 30
 
-A cut marker's result and sample follow 11 cycles after it is taken, and its
-record 29 cycles after. A half pair enters the pipeline when its cut marker is
-first offered, whether or not the marker is taken then, so its result and
-sample follow 11 cycles and its record 30 cycles after that. At one pixel per
-clock, with every credit returned in the cycle its output leaves, a pair holds
-its output credits for about 13 cycles and its writeback credit for about 31,
-so the engine holds about 13 output credits and 16 writeback credits, and the
-defaults (``OUT_CREDITS`` = 64, ``WB_CREDITS`` = 128) leave the rest to the
-consumers' own return latency.
+A cut marker's result and sample follow 11 cycles after it is issued, and its
+record 29 cycles after. A half pair enters the pipeline when its cut marker
+first reaches the head of the pixel skid, whether or not the marker is issued
+then, so its result and sample follow 11 cycles and its record 30 cycles after
+that. At one pixel per clock, with every credit returned in the cycle its
+output leaves, a pair holds its output credits for about 13 cycles and its
+writeback credit for about 31, so the engine holds about 13 output credits
+and 16 writeback credits, and the defaults (``OUT_CREDITS`` = 64,
+``WB_CREDITS`` = 128) leave the rest to the consumers' own return latency.

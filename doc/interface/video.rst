@@ -94,17 +94,20 @@ frame, the input never overflows when
 ::
 
   h * H + v * (W + h) >= O
-  O = max(E + 67, R - 39, C)
+  O = max(E + 67, R - 41, C)
 
-``E`` is the number of cycles from the engine taking an odd pixel to its
+``E`` is the number of cycles from the engine issuing an odd pixel to its
 tracker sample (see Processing, issue and latency), 12 in this release.
 ``R`` is the largest read latency in clocks, from the handshake of a burst on
 AR to its first beat on R. The first term is the wait of the next frame's
 first pixel for the tracker's end-of-frame sequence, which runs its divide
 when the majority test passes. The second is the first read of the next
-frame, which the frame controller issues 56 pixels before the engine finishes
-the previous frame. A deeper engine pipeline raises ``E``, and with it ``O``,
-by the number of stages it adds before the tracker sample. ``C`` is the time
+frame, which the frame controller issues up to 59 pixels before the engine
+finishes the previous frame (56 in its zone lookup and output queue, one in
+its output register and two in the engine's pixel skid), less the clock that
+the record spends in the engine's record skid. A deeper engine pipeline
+raises ``E``, and with it ``O``, by the number of stages it adds before the
+tracker sample. ``C`` is the time
 for which the post-engine chain holds the first pixel of a frame while it
 finishes the previous one: the shadow classifier, the morphology, and the
 result and class sides of the denoise blender. Its bound, and the vertical
