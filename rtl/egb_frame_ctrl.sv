@@ -50,6 +50,9 @@ module egb_frame_ctrl
   localparam int unsigned PIPE_COUNT_W = $clog2(PIPE_DEPTH + 1);
   localparam int unsigned FRAMES = 4;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
+  localparam int unsigned MAP_LOOKUPS = 2;
+  localparam int unsigned MAP_HEAD = 0;
+  localparam int unsigned MAP_HELD = 1;
 
   typedef struct packed {
     logic             tuser;
@@ -176,10 +179,10 @@ module egb_frame_ctrl
   logic out_take;
   logic out_empty;
   logic pipe_empty;
-  logic [COORD_W-1:0] map_line_next;
-  logic map_init_next;
-  logic eng_cut_next;
-  logic zone_init_next;
+  logic [MAP_LOOKUPS-1:0][COORD_W-1:0] map_line_next;
+  logic [MAP_LOOKUPS-1:0] map_init_next;
+  logic head_init_next;
+  logic held_init_next;
   logic eng_sof;
   logic gate_fc_ready;
 
@@ -647,10 +650,12 @@ module egb_frame_ctrl
 
   // The map bit is registered with this clock's line report applied, and is refreshed
   // while the beat waits, so the engine sees the map as it stands when the beat leaves.
-  assign map_line_next = out_pop ? out_head.pix.line : out_pix_q.line;
-  assign eng_cut_next = out_pop ? out_head.pix.cut : out_pix_q.cut;
-  assign zone_init_next = out_pop ? out_head.pix.init : out_pix_q.init;
-  assign eng_init_d = !eng_cut_next && (zone_init_next || map_init_next);
+  // Both lines are looked up, so that a ready only picks the answer.
+  assign map_line_next[MAP_HEAD] = out_head.pix.line;
+  assign map_line_next[MAP_HELD] = out_pix_q.line;
+  assign head_init_next = !out_head.pix.cut && (out_head.pix.init || map_init_next[MAP_HEAD]);
+  assign held_init_next = !out_pix_q.cut && (out_pix_q.init || map_init_next[MAP_HELD]);
+  assign eng_init_d = out_pop ? head_init_next : held_init_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -660,7 +665,9 @@ module egb_frame_ctrl
     end
   end
 
-  egb_line_map u_line_map (
+  egb_line_map #(
+      .LOOKUPS(MAP_LOOKUPS)
+  ) u_line_map (
       .clk             (clk),
       .rst_n           (rst_n),
       .invalidate      (start_fire && snap_next.invalidate),

@@ -1,17 +1,19 @@
 module egb_line_map
   import egb_pkg::*;
-(
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             invalidate,
-    input  logic           [FRAME_SEQ_W-1:0] invalidate_seq,
-    input  logic           [FRAME_SEQ_W-1:0] frame_seq,
-    input  logic                             wb_fc_line_valid,
-    input  egb_line_done_t                   wb_fc_line,
-    input  logic           [    COORD_W-1:0] lookup_line,
-    output logic                             lookup_init,
-    input  logic           [    COORD_W-1:0] lookup_next_line,
-    output logic                             lookup_next_init
+#(
+    parameter int unsigned LOOKUPS = 2
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          invalidate,
+    input  logic           [FRAME_SEQ_W-1:0]              invalidate_seq,
+    input  logic           [FRAME_SEQ_W-1:0]              frame_seq,
+    input  logic                                          wb_fc_line_valid,
+    input  egb_line_done_t                                wb_fc_line,
+    input  logic           [    COORD_W-1:0]              lookup_line,
+    output logic                                          lookup_init,
+    input  logic           [    LOOKUPS-1:0][COORD_W-1:0] lookup_next_line,
+    output logic           [    LOOKUPS-1:0]              lookup_next_init
 );
 
   // a guard older than this is dropped, long after every earlier frame closed
@@ -70,16 +72,19 @@ module egb_line_map
 
   assign lookup_init = lookup_map[lookup_line];
 
-  // the bit as it will read after this clock, for a lookup that is registered
+  // the bits as they will read after this clock, for lookups that are registered
   always_comb begin
-    lookup_next_init = lookup_map[lookup_next_line];
-    if (invalidate) begin
-      lookup_next_init = 1'b1;
-    end else if (wb_fc_line_valid && report_in_range && (wb_fc_line.line == lookup_next_line)) begin
-      if (wb_fc_line.error) begin
-        lookup_next_init = 1'b1;
-      end else if (report_current) begin
-        lookup_next_init = 1'b0;
+    for (int lookup = 0; lookup < LOOKUPS; lookup++) begin
+      lookup_next_init[lookup] = lookup_map[lookup_next_line[lookup]];
+      if (invalidate) begin
+        lookup_next_init[lookup] = 1'b1;
+      end else if (wb_fc_line_valid && report_in_range
+                   && (wb_fc_line.line == lookup_next_line[lookup])) begin
+        if (wb_fc_line.error) begin
+          lookup_next_init[lookup] = 1'b1;
+        end else if (report_current) begin
+          lookup_next_init[lookup] = 1'b0;
+        end
       end
     end
   end

@@ -3,14 +3,14 @@ module line_map_fv
 #(
     parameter int unsigned MAX_AGE = 64
 ) (
-    input logic                         clk,
-    input logic                         commit,
-    input logic                         commit_invalidate,
-    input logic                         wb_fc_line_valid,
-    input egb_line_done_t               wb_fc_line,
-    input logic           [COORD_W-1:0] lookup_line,
-    input logic           [COORD_W-1:0] lookup_next_line,
-    input logic           [COORD_W-1:0] line_choice
+    input logic                                      clk,
+    input logic                                      commit,
+    input logic                                      commit_invalidate,
+    input logic                                      wb_fc_line_valid,
+    input egb_line_done_t                            wb_fc_line,
+    input logic           [COORD_W-1:0]              lookup_line,
+    input logic           [        1:0][COORD_W-1:0] lookup_next_line,
+    input logic           [COORD_W-1:0]              line_choice
 );
 
   localparam int unsigned DIST_W = 8;
@@ -18,7 +18,7 @@ module line_map_fv
   logic rst_n = 1'b0;
   logic invalidate;
   logic lookup_init;
-  logic lookup_next_init;
+  logic [1:0] lookup_next_init;
   logic [FRAME_SEQ_W-1:0] seq_q;
   logic [FRAME_SEQ_W-1:0] report_age;
   logic [COORD_W-1:0] line_q;
@@ -132,7 +132,10 @@ module line_map_fv
     if (rst_n) begin
       map_clear_rule : assert (!(design_prev_q && !u_dut.map_q[line_q]) || clear_allowed_q);
       map_matches_spec : assert ((lookup_line != line_q) || (lookup_init == spec_q));
-      next_matches_spec : assert ((lookup_next_line != line_q) || (lookup_next_init == spec_d));
+      next_matches_spec :
+      assert ((lookup_next_line[0] != line_q) || (lookup_next_init[0] == spec_d));
+      next_matches_spec_second :
+      assert ((lookup_next_line[1] != line_q) || (lookup_next_init[1] == spec_d));
 
       // strengthening for induction
       map_bit_state : assert (u_dut.map_q[line_q] == spec_q);
