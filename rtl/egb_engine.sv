@@ -27,6 +27,7 @@ module egb_engine
     input  logic                    trk_eng_ready,
     output egb_snap_t         [1:0] eng_snap,
     output logic                    eng_fc_idle,
+    output logic                    eng_fc_sof,
     output logic                    eng_regs_read_error
 );
 
@@ -92,7 +93,6 @@ module egb_engine
   logic [SKID_COUNT_W-1:0] fetch_skid_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // input skids
   egb_fifo #(
       .WIDTH($bits(egb_pix_t)),
       .DEPTH(SKID_DEPTH)
@@ -531,19 +531,23 @@ module egb_engine
   end
 
   logic read_error_q;
+  logic sof_issued_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_error_q <= 1'b0;
       fetch_cut_q  <= 1'b0;
+      sof_issued_q <= 1'b0;
     end else begin
       read_error_q <= even_issue && fetch_skid_rec.err;
       fetch_cut_q  <= cut_issue;
+      sof_issued_q <= issue_sof;
     end
   end
 
   assign eng_regs_read_error = read_error_q;
   assign eng_fetch_cut = fetch_cut_q;
+  assign eng_fc_sof = sof_issued_q;
   assign eng_fc_idle = !fc_skid_valid && !fetch_skid_valid && !hold_valid_q && !odd_valid_q && (&flight_empty_q);
 
   // stages 1 to 28
