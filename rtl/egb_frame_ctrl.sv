@@ -29,6 +29,7 @@ module egb_frame_ctrl
     output egb_pix_t                         fc_out_pix,
     input  logic                             out_fc_idle,
     input  logic                             eng_fc_idle,
+    input  logic                             eng_fc_sof,
     input  logic                             out_fc_eof,
     input  logic                             stats_gate_start,
     input  logic                             denoise_gate_start,
@@ -559,7 +560,7 @@ module egb_frame_ctrl
       sof_waiting_q <= 1'b0;
     end else if (emit && emit_beat.pix.sof) begin
       sof_waiting_q <= 1'b1;
-    end else if (out_take && out_pix_q.sof) begin
+    end else if (eng_fc_sof || (bypass_valid_q && fc_out_ready && out_pix_q.sof)) begin
       sof_waiting_q <= 1'b0;
     end
   end
