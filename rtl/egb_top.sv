@@ -135,6 +135,7 @@ module egb_top
   egb_track_sample_t eng_trk_sample;
   egb_snap_t [1:0] eng_snap;
   logic eng_fc_idle;
+  logic eng_fc_sof;
   logic eng_regs_read_error;
 
   // tracker
@@ -263,6 +264,7 @@ module egb_top
       .fc_out_pix         (fc_out_pix),
       .out_fc_idle        (out_fc_idle),
       .eng_fc_idle        (eng_fc_idle),
+      .eng_fc_sof         (eng_fc_sof),
       .out_fc_eof         (out_fc_eof),
       .stats_gate_start   (stats_gate_start),
       .denoise_gate_start (denoise_gate_start),
@@ -335,6 +337,7 @@ module egb_top
       .trk_eng_ready      (trk_eng_ready),
       .eng_snap           (eng_snap),
       .eng_fc_idle        (eng_fc_idle),
+      .eng_fc_sof         (eng_fc_sof),
       .eng_regs_read_error(eng_regs_read_error)
   );
 
