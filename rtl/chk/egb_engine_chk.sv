@@ -27,6 +27,8 @@ module egb_engine_chk
     input egb_fetch_rec_t                                     fetch_skid_rec,
     input logic              [             1:0]               fetch_skid_count,
     input logic                                               fetch_cut_late_q,
+    input logic                                               eng_fc_sof,
+    input logic                                               issue_sof,
     input logic                                               eng_wb_valid,
     input egb_wb_rec_t                                        eng_wb_rec,
     input logic                                               eng_out_valid,
@@ -249,6 +251,13 @@ module egb_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_skid_drop |-> !(fc_skid_valid && fc_skid_take && !fc_skid_pix.cut))
   else $error("pixel issued while the records of a cut frame are dropped");
+
+  // the controller commits the next frame on this pulse
+  assert property (@(posedge clk) disable iff (!rst_n) issue_sof |=> eng_fc_sof)
+  else $error("start of frame issued without its pulse to the frame controller");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !issue_sof |=> !eng_fc_sof)
+  else $error("start of frame pulse without an issue");
 
   // issue rules
   assert property (@(posedge clk) disable iff (!rst_n)
