@@ -130,14 +130,17 @@ Frame snapshots
 The frame controller commits the shadow registers when it pops a start of
 frame from its FIFO, and keeps two snapshots (``egb_snap_t``, with the fields
 of Video streams and frames, Start of frame) indexed by frame parity. Every
-beat carries the parity of its frame. The controller commits the next frame
-only after the previous start of frame has left its output register. The
-engine copies the snapshot of a parity into its own slot when it issues the
-first pixel of that frame from its input skid, and it never issues a start of
-frame of parity ``p`` while a beat of parity ``p`` is still in its pipeline.
-Every frame holds at least two beats and the skid holds two, so a start of
-frame can only enter the skid once the previous one has been issued, and a
-snapshot slot is never rewritten before the engine has copied it. The writeback and the tracker copy the engine's slot
+beat carries the parity of its frame. The engine copies the snapshot of a
+parity into its own slot when it issues the first pixel of that frame from its
+input skid, and it never issues a start of frame of parity ``p`` while a beat
+of parity ``p`` is still in its pipeline. The engine pulses ``eng_fc_sof`` in
+the clock after it issues a start of frame, and the controller commits the
+next frame only after that pulse, or after the output stage has taken the
+start of a bypass frame. A snapshot slot is therefore never rewritten before
+the engine has copied it. A start also reaches the fetch only after the engine
+has issued the first pixel of the frame before it, and so every beat of the
+frame before that one, its cut marker included, as the fetch's handling of
+cuts requires. The writeback and the tracker copy the engine's slot
 (``eng_snap``) when they take the first record or sample of a frame, and the
 units of the post-engine chain when they take the first beat. The chain can
 lag the engine by more than a frame when frames are short, so
@@ -177,7 +180,8 @@ the paths between units.
        leave the controller's output register, ``fc_eng_valid`` through the
        snapshot hold, and ``fc_eng_ready`` is the engine's skid not being
        full. The line map bit in ``init`` is the map as it stands when the
-       beat leaves the controller
+       beat leaves the controller. ``eng_fc_sof`` pulses from a flop in the
+       clock after the engine issues a start of frame
    * - fetch to engine
      - ``fetch_eng_valid``, ``fetch_eng_ready`` and ``fetch_eng_rec``
        (``egb_fetch_rec_t``), one record per pair in address order, taken
@@ -254,7 +258,8 @@ Pipelines and latencies
      - about eight clocks to the issue through the input FIFO when it is
        empty, of which one is the controller's output register and one the
        engine's pixel skid. A start of frame costs about four clocks for the
-       commit and the snapshot. The controller runs up to 59 beats ahead of
+       commit and the snapshot, and its commit waits until two clocks after
+       the engine issued the previous start of frame (``eng_fc_sof``). The controller runs up to 59 beats ahead of
        the engine's issue, 56 in its zone lookup and output queue, one in its
        output register and two in the pixel skid, so the next frame's commit
        and first read overlap the end of the previous frame. A record enters
