@@ -7,7 +7,8 @@ VIDEO_EDIT := python3 dv/mutants/equiv/edit_rows.py
 VIDEO_TOP_SOURCES := $(shell awk '$$1 == "-f" { while ((getline entry < $$2) > 0) print entry; next } { print }' rtl/egb.f)
 VIDEO_OUT_SOURCES := rtl/egb_pkg.sv rtl/egb_fifo.sv rtl/egb_out.sv
 VIDEO_FC_SOURCES := rtl/egb_pkg.sv rtl/egb_ram_1p.sv rtl/egb_fifo.sv rtl/egb_input_fifo.sv \
-  rtl/egb_line_map.sv rtl/egb_zone_lookup.sv rtl/egb_frame_ctrl.sv dv/mutants/equiv/line_map_pair.sv
+  rtl/egb_line_map.sv rtl/egb_zone_lookup.sv rtl/egb_stats_gate.sv rtl/egb_frame_ctrl.sv \
+  dv/mutants/equiv/line_map_pair.sv
 
 # $(1) folder, $(2) sources, $(3) proof file
 define VIDEO_EQUIV_TREE

@@ -16,7 +16,10 @@ module line_map_pair
     input logic                             fc_out_ready,
     input logic                             out_fc_idle,
     input logic                             eng_fc_idle,
+    input logic                             eng_fc_sof,
     input logic                             out_fc_eof,
+    input logic                             stats_gate_start,
+    input logic                             denoise_gate_start,
     input logic           [    COORD_W-1:0] line_choice
 );
 
@@ -24,6 +27,7 @@ module line_map_pair
   logic started_q = 1'b0;
   logic fc_eng_valid;
   logic mutant_init;
+  logic [1:0] mutant_next_init;
   logic invalidated_q;
   logic [COORD_W-1:0] line_q;
   logic line_in_map;
@@ -61,7 +65,10 @@ module line_map_pair
       .fc_out_pix         (),
       .out_fc_idle        (out_fc_idle),
       .eng_fc_idle        (eng_fc_idle),
+      .eng_fc_sof         (eng_fc_sof),
       .out_fc_eof         (out_fc_eof),
+      .stats_gate_start   (stats_gate_start),
+      .denoise_gate_start (denoise_gate_start),
       .fc_regs_overflow   (),
       .fc_regs_short_line (),
       .fc_regs_long_line  (),
@@ -81,7 +88,9 @@ module line_map_pair
       .wb_fc_line_valid(wb_fc_line_valid),
       .wb_fc_line      (wb_fc_line),
       .lookup_line     (u_design.u_line_map.lookup_line),
-      .lookup_init     (mutant_init)
+      .lookup_init     (mutant_init),
+      .lookup_next_line(u_design.u_line_map.lookup_next_line),
+      .lookup_next_init(mutant_next_init)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,30 +159,44 @@ module line_map_pair
 
       // strengthening for the engine induction, up to the first invalidation
       // every frame started is a bypass frame, and so is every beat in flight
+      bypass_out_register : assert (invalidated_q || !u_design.eng_valid_q);
       bypass_model_unseen : assert (invalidated_q || !u_design.model_seen_q);
-      bypass_start_snap : assert (invalidated_q || (4'(u_design.state_q) != STATE_START) ||
+      bypass_start_snap :
+      assert (invalidated_q || (4'(u_design.state_q) != STATE_START) ||
           u_design.snap_next.cfg.bypass || u_design.snap_next.invalidate);
       bypass_frame : assert (invalidated_q || !frame_running || u_design.bypass_q);
-      bypass_stage_a : assert (invalidated_q || !u_design.stage_a_valid_q ||
-          u_design.stage_a_q.bypass);
-      bypass_stage_b : assert (invalidated_q || !u_design.stage_b_valid_q ||
-          u_design.stage_b_q.bypass);
-      bypass_stage_c : assert (invalidated_q || !u_design.stage_c_valid_q ||
-          u_design.stage_c_q.bypass);
-      queue_pointers : assert ((queue_rd_ptr < QUEUE_PTR_W'(QUEUE_DEPTH)) &&
+      bypass_stage_a :
+      assert (invalidated_q || !u_design.stage_a_valid_q || u_design.stage_a_q.bypass);
+      bypass_stage_b :
+      assert (invalidated_q || !u_design.stage_b_valid_q || u_design.stage_b_q.bypass);
+      bypass_stage_c :
+      assert (invalidated_q || !u_design.stage_c_valid_q || u_design.stage_c_q.bypass);
+      queue_pointers :
+      assert ((queue_rd_ptr < QUEUE_PTR_W'(QUEUE_DEPTH)) &&
           (queue_wr_ptr < QUEUE_PTR_W'(QUEUE_DEPTH)) &&
           (queue_count <= QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
           ((queue_fill == (QUEUE_PTR_W + 1)'(queue_count)) ||
           ((queue_fill == '0) && (queue_count == QUEUE_COUNT_W'(QUEUE_DEPTH)))));
       bypass_queue_slots : assert (invalidated_q || ((queue_slot_full & ~queue_slot_bypass) == '0));
 
-      init_equal : assert (!invalidated_q || (u_design.u_line_map.lookup_line != line_q) ||
+      init_equal :
+      assert (!invalidated_q || (u_design.u_line_map.lookup_line != line_q) ||
           (mutant_init == u_design.u_line_map.lookup_init));
 
+      // the registered answers, equal from the invalidation on
+      next_equal :
+      assert (!(invalidated_q || u_design.u_line_map.invalidate) ||
+          (((u_design.u_line_map.lookup_next_line[0] != line_q) ||
+          (mutant_next_init[0] == u_design.u_line_map.lookup_next_init[0])) &&
+          ((u_design.u_line_map.lookup_next_line[1] != line_q) ||
+          (mutant_next_init[1] == u_design.u_line_map.lookup_next_init[1]))));
+
       // strengthening for the induction
-      bits_equal : assert (!invalidated_q || !line_in_map ||
+      bits_equal :
+      assert (!invalidated_q || !line_in_map ||
           (u_mutant.map_q[line_q] == u_design.u_line_map.map_q[line_q]));
-      guards_equal : assert (!invalidated_q ||
+      guards_equal :
+      assert (!invalidated_q ||
           (u_mutant.guard_q == u_design.u_line_map.guard_q) &&
           (u_mutant.guard_seq_q == u_design.u_line_map.guard_seq_q));
     end
