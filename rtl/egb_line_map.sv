@@ -30,10 +30,6 @@ module egb_line_map
   logic report_in_range;
 
   // seq guard
-  assign report_age = wb_fc_line.seq - guard_seq_q;
-  assign guard_age = frame_seq - guard_seq_q;
-  assign report_current = !guard_q || !report_age[FRAME_SEQ_W-1];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_q <= 1'b0;
@@ -45,6 +41,10 @@ module egb_line_map
       guard_q <= 1'b0;
     end
   end
+
+  assign report_age = wb_fc_line.seq - guard_seq_q;
+  assign guard_age = frame_seq - guard_seq_q;
+  assign report_current = !guard_q || !report_age[FRAME_SEQ_W-1];
 
   // map
   assign report_in_range = (wb_fc_line.line < COORD_W'(MAX_HEIGHT));
