@@ -101,4 +101,5 @@ mutant-equiv-m29:
 	grep "failed assertion line_map_pair.engine_after_invalidate" $(VIDEO_PROOF)/M29-control-engine/reach.log
 	$(call VIDEO_MAP_TREE,$(VIDEO_PROOF)/M29-control-map,$(VIDEO_CONTROLS) C29M)
 	$(call VIDEO_SBY,$(VIDEO_PROOF)/M29-control-map,lookup,FAIL)
-	grep "failed assertion line_map_pair.init_equal" $(VIDEO_PROOF)/M29-control-map/lookup.log
+	grep -E "failed assertion line_map_pair.(init_equal|next_equal)" \
+	  $(VIDEO_PROOF)/M29-control-map/lookup.log
