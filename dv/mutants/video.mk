@@ -7,7 +7,8 @@ VIDEO_EDIT := python3 dv/mutants/equiv/edit_rows.py
 VIDEO_TOP_SOURCES := $(shell awk '$$1 == "-f" { while ((getline entry < $$2) > 0) print entry; next } { print }' rtl/egb.f)
 VIDEO_OUT_SOURCES := rtl/egb_pkg.sv rtl/egb_fifo.sv rtl/egb_out.sv
 VIDEO_FC_SOURCES := rtl/egb_pkg.sv rtl/egb_ram_1p.sv rtl/egb_fifo.sv rtl/egb_input_fifo.sv \
-  rtl/egb_line_map.sv rtl/egb_zone_lookup.sv rtl/egb_frame_ctrl.sv dv/mutants/equiv/line_map_pair.sv
+  rtl/egb_line_map.sv rtl/egb_zone_lookup.sv rtl/egb_stats_gate.sv rtl/egb_frame_ctrl.sv \
+  dv/mutants/equiv/line_map_pair.sv
 
 # $(1) folder, $(2) sources, $(3) proof file
 define VIDEO_EQUIV_TREE
@@ -100,4 +101,5 @@ mutant-equiv-m29:
 	grep "failed assertion line_map_pair.engine_after_invalidate" $(VIDEO_PROOF)/M29-control-engine/reach.log
 	$(call VIDEO_MAP_TREE,$(VIDEO_PROOF)/M29-control-map,$(VIDEO_CONTROLS) C29M)
 	$(call VIDEO_SBY,$(VIDEO_PROOF)/M29-control-map,lookup,FAIL)
-	grep "failed assertion line_map_pair.init_equal" $(VIDEO_PROOF)/M29-control-map/lookup.log
+	grep -E "failed assertion line_map_pair.(init_equal|next_equal)" \
+	  $(VIDEO_PROOF)/M29-control-map/lookup.log
