@@ -836,8 +836,20 @@ skip lines that the table already holds. M33, M35 (engine) and M39 (tracker)
 are dropped, because the RTL holds none of their lines, and they stay in the
 table. M52 to M54 are caught by the statistics testbench's cycle watchdog,
 after it has already reported mismatches. M69 is caught only by
-``test-stats-gate``, because no top-level case puts the blender two frames
-behind the statistics unit.
+``test-stats-gate``. No top-level case can catch it, because at the top the
+blender takes a frame's first result before the statistics unit takes the
+frame's first beat. The statistics unit waits for the morphology's 2k - 2
+lines, and the classifier's queue runs at most ``OUT_CREDITS`` results ahead
+of the blender's, so the blender's count is at two only while the statistics
+count is at two as well, and losing it never changes the hold.
+
+M68 is caught at the top only by the gate checker's assertion. By the units'
+figures the statistics unit falls two frames behind only when the frames
+after a wide one are cut within fewer pixels than the classifier's line and
+the chain entry's queue hold, and such a frame sends no pixel to the output,
+the mask or the zone counts. A broken hold therefore changes nothing at the
+ports, and in a copy built without the checkers (outside make)
+``top_hold_commit_640`` and ``top_gate_blender_late`` pass with M68.
 
 M18 resets the fetch's cut flag high. Only a start with ``fc_fetch_prev_cut``
 set reads the flag, and every start that takes effect clears it. The first
