@@ -16,10 +16,39 @@ TEST_TARGETS :=
 include $(sort $(wildcard dv/*/rules.mk))
 include syn/pnr/rules.mk
 
-.PHONY: ci lint lint-verilator lint-slang elab test synth synth-unit equiv-unit clean
+.PHONY: ci ci-run lint lint-verilator lint-slang elab test synth synth-unit equiv-unit clean
 
 # the longest runs first, so that make -j keeps every core busy to the end
-ci: mutants formal coverage test lint elab
+CI_GOALS := mutants formal coverage test lint elab
+ci-run: $(CI_GOALS)
+
+# make ci logs the CPU time of every recipe line and prints it per target, per top-level case
+# and per planted fault, also after a failure
+CI_CPU := $(BUILD)/cpu
+CI_SECONDS := $(TOP_BUILD)/logs/seconds.txt $(TOP_BUILD)/cov/logs/seconds.txt \
+  $(TOP_BUILD)/noise_logs/seconds.txt $(BUILD)/mutants/seconds.txt
+
+ifdef CI_CPU_LOG
+SHELL := $(CURDIR)/dv/common/cpu_shell.sh
+.SHELLFLAGS = $@ -c
+endif
+
+ci:
+	rm -rf $(CI_CPU) $(CI_SECONDS)
+	mkdir -p $(CI_CPU)
+	@status=0; \
+	echo "CI_CPU_LOG=$(abspath $(CI_CPU))/recipes.txt $(MAKE) ci-run"; \
+	CI_CPU_LOG=$(abspath $(CI_CPU))/recipes.txt $(MAKE) ci-run || status=$$?; \
+	times > $(CI_CPU)/times.txt; \
+	$(MAKE) --no-print-directory -pq ci-run > $(CI_CPU)/database.txt 2>&1; \
+	python3 dv/common/cpu_table.py --recipes $(CI_CPU)/recipes.txt \
+	  --database $(CI_CPU)/database.txt --build $(BUILD) --goals $(CI_GOALS) \
+	  --cases test-top $(TOP_BUILD)/logs "$(TOP_CASES)" \
+	  --cases coverage $(TOP_BUILD)/cov/logs "$(TOP_CASES)" \
+	  --cases noise-top $(TOP_BUILD)/noise_logs "$(NOISE_TOP_CASES)" \
+	  --mutants $(BUILD)/mutants/seconds.txt --mutant-table dv/mutants/mutants.tsv \
+	  --whole "$$(sed -n 2p $(CI_CPU)/times.txt)" || status=1; \
+	exit $$status
 
 test: $(filter test-top,$(TEST_TARGETS)) $(filter-out test-top,$(TEST_TARGETS))
 

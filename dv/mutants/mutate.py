@@ -184,9 +184,12 @@ def make_target(copy, test, log_path):
     """Runs make on one target in a copy; returns its status (None after the time limit),
     output and CPU seconds."""
     drop_harness_builds(copy)
+    # the copy's recipes are counted in the runner's own CPU time, not logged once more
+    environment = {name: value for name, value in os.environ.items() if name != "CI_CPU_LOG"}
     with open(log_path, "w") as log:
         process = subprocess.Popen(["make", test, f"BUILD={os.path.join(copy, 'build')}"], cwd=copy,
-                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=environment)
         expired = threading.Event()
 
         def stop():
@@ -205,9 +208,9 @@ def make_target(copy, test, log_path):
 
 def baseline(spaces, build, test):
     copy = spaces.take()
-    status, output, _ = make_target(copy, test, os.path.join(build, "baseline-" + test + ".log"))
+    status, output, seconds = make_target(copy, test, os.path.join(build, "baseline-" + test + ".log"))
     spaces.give(copy, status is not None)
-    return status == 0, output[-4000:]
+    return status == 0, output[-4000:], seconds
 
 
 def run_one(spaces, build, row):
@@ -220,26 +223,30 @@ def run_one(spaces, build, row):
     index = row_line(lines, number, old)
     if index is None:
         spaces.give(copy, True)
-        return "dropped", f"{ident} {unit} line gone: {old}"
+        return "dropped", f"{ident} {unit} line gone: {old}", 0.0
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
     packages = sorted(os.path.relpath(name, copy) for name in glob.glob(os.path.join(copy, "rtl", "egb*_pkg.sv")))
     packages.remove("rtl/egb_pkg.sv")
-    lint = subprocess.run(["slang", "--ignore-unknown-modules", "-Wnone", "rtl/egb_pkg.sv"] + packages + [path],
-                          cwd=copy, capture_output=True, text=True)
+    lint = subprocess.Popen(["slang", "--ignore-unknown-modules", "-Wnone", "rtl/egb_pkg.sv"] + packages + [path],
+                            cwd=copy, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    _, lint_status, lint_usage = os.wait4(lint.pid, 0)
+    lint.returncode = os.waitstatus_to_exitcode(lint_status)
     status = None
-    seconds = 0.0
+    seconds = lint_usage.ru_utime + lint_usage.ru_stime
     if lint.returncode == 0:
-        status, output, seconds = make_target(copy, test, os.path.join(build, ident + ".log"))
+        status, output, make_seconds = make_target(copy, test, os.path.join(build, ident + ".log"))
+        seconds += make_seconds
     with open(target, "w") as handle:
         handle.write(original)
     os.utime(target)
     spaces.give(copy, lint.returncode != 0 or status is not None)
     if lint.returncode != 0:
-        return "dropped", f"{ident} {unit} does not build: {new}"
+        return "dropped", f"{ident} {unit} does not build: {new}", seconds
     if status is None:
-        return "survived", f"{ident} {unit} {test} (wall-clock time-out, which is no kill): survived: {old} -> {new}"
+        return ("survived", f"{ident} {unit} {test} (wall-clock time-out, which is no kill): survived: {old} -> {new}",
+                seconds)
     result = "killed" if status != 0 else "survived"
     failures = [line for line in output.splitlines() if line.startswith("FAIL ")]
     if failures and all("after the wall-clock time-out" in line for line in failures):
@@ -249,7 +256,7 @@ def run_one(spaces, build, row):
         reason = [line for line in output.splitlines()
                   if re.search(r"fail|error|mismatch|assert|watchdog", line, re.I) and not line.startswith("make")][-1:]
         test += f" ({reason[0][:120] if reason else 'no output'})"
-    return result, f"{ident} {unit} {test}: {result}: {old} -> {new} [{seconds:.0f} s]"
+    return result, f"{ident} {unit} {test}: {result}: {old} -> {new} [{seconds:.0f} s]", seconds
 
 
 def run(table, build, units, jobs):
@@ -268,10 +275,18 @@ def run(table, build, units, jobs):
     # proof or the waiver decides it, and a whole top-level run per row costs too long.
     settled = [row for row in rows if resolved.get(row[0], "").startswith(("equivalent", "waived"))]
     rows = [row for row in rows if row not in settled]
+    # CPU seconds per row and per baseline, written as each ends
+    seconds_file = open(os.path.join(build, "seconds.txt"), "w")
+
+    def record(name, seconds, note=""):
+        seconds_file.write(f"{name} {seconds} {note}".rstrip() + "\n")
+        seconds_file.flush()
+
     for row in settled:
         how = resolved[row[0]]
         status = "waived" if how.startswith("waived") else "equivalent"
         counts[status] += 1
+        record(row[0], "-", "not simulated")
         print(f"{row[0]} {row[1]} not simulated: {status}: {row[6]} -> {row[7]} ({how})", flush=True)
     # rows of the top-level targets take longest, so they start first
     rows.sort(key=lambda row: 0 if "top" in row[8] else 1)
@@ -281,14 +296,16 @@ def run(table, build, units, jobs):
         tests = sorted({row[8] for row in rows})
         baselines = [pool.submit(slots.run, baseline, spaces, build, test) for test in tests]
         for test, future in zip(tests, baselines):
-            passed, log = future.result()
+            passed, log, seconds = future.result()
+            record("baseline:" + test, f"{seconds:.1f}", "" if passed else "failed")
             if not passed:
                 print(f"unmutated design fails {test}, so no mutant can be judged:\n{log}")
                 return 1
         futures = [pool.submit(slots.run, run_one, spaces, build, row) for row in rows]
         for future in futures:
-            status, message = future.result()
+            status, message, seconds = future.result()
             ident = message.split()[0]
+            record(ident, f"{seconds:.1f}", status)
             if status == "survived" and ident in resolved:
                 how = resolved[ident]
                 status = "waived" if how.startswith("waived") else "open" if how.startswith("open") else "equivalent"
