@@ -180,10 +180,11 @@ def drop_harness_builds(copy):
             shutil.rmtree(folder, ignore_errors=True)
 
 
-def make_target(copy, test, log_path):
+def make_target(copy, test, log_path, fresh=True):
     """Runs make on one target in a copy; returns its status (None after the time limit),
     output and CPU seconds."""
-    drop_harness_builds(copy)
+    if fresh:
+        drop_harness_builds(copy)
     # the copy's recipes are counted in the runner's own CPU time, not logged once more
     environment = {name: value for name, value in os.environ.items() if name != "CI_CPU_LOG"}
     with open(log_path, "w") as log:
@@ -206,11 +207,24 @@ def make_target(copy, test, log_path):
     return (None if expired.is_set() else os.waitstatus_to_exitcode(status)), output, seconds
 
 
-def baseline(spaces, build, test):
+def baseline(spaces, build, tests):
+    """Runs every test target on the unchanged design, in turn in one copy.
+
+    The harness builds stay from one target to the next, because the design does not
+    change between them, so targets that build the same harness (the top-level ones) build
+    it once.
+    """
     copy = spaces.take()
-    status, output, seconds = make_target(copy, test, os.path.join(build, "baseline-" + test + ".log"))
-    spaces.give(copy, status is not None)
-    return status == 0, output[-4000:], seconds
+    drop_harness_builds(copy)
+    results = []
+    whole = True
+    for test in tests:
+        status, output, seconds = make_target(copy, test, os.path.join(build, "baseline-" + test + ".log"),
+                                              fresh=False)
+        results.append((test, status == 0, output[-4000:], seconds))
+        whole = whole and status is not None
+    spaces.give(copy, whole)
+    return results
 
 
 def run_one(spaces, build, row):
@@ -293,15 +307,20 @@ def run(table, build, units, jobs):
     slots = jobslots.JobSlots(jobs)
     spaces = Workspaces(root, build)
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots.width) as pool:
+        # the rows start beside the baselines, and count only once every baseline passed
         tests = sorted({row[8] for row in rows})
-        baselines = [pool.submit(slots.run, baseline, spaces, build, test) for test in tests]
-        for test, future in zip(tests, baselines):
-            passed, log, seconds = future.result()
+        baselines = pool.submit(slots.run, baseline, spaces, build, tests)
+        futures = [pool.submit(slots.run, run_one, spaces, build, row) for row in rows]
+        failed = False
+        for test, passed, log, seconds in baselines.result():
             record("baseline:" + test, f"{seconds:.1f}", "" if passed else "failed")
             if not passed:
                 print(f"unmutated design fails {test}, so no mutant can be judged:\n{log}")
-                return 1
-        futures = [pool.submit(slots.run, run_one, spaces, build, row) for row in rows]
+                failed = True
+        if failed:
+            for future in futures:
+                future.cancel()
+            return 1
         for future in futures:
             status, message, seconds = future.result()
             ident = message.split()[0]

@@ -15,6 +15,14 @@ opt_clean
 [collect egb_regs]
 join *
 
+# the shadow copy's next state writes zone fields at a register index, which bit-level
+# SAT takes more than half an hour to unroll, so the word-level solver proves that net
+[strategy word]
+use sby
+depth 1
+engine smtbmc bitwuzla
+apply egb_regs.cfg_shadow_d
+
 [strategy sat]
 use sat
 depth 1
