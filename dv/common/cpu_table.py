@@ -186,7 +186,7 @@ def case_table(opts):
         values = [row[1][index] for row in rows if row[1][index] != ""]
         sums.append(None if any(value is None for value in values) else sum(values))
     overall = None if any(value is None for value in sums) else sum(sums)
-    table("CPU seconds per top-level case in the simulator",
+    table("CPU seconds per top-level case run",
           ("case",) + tuple(name for name, _, _ in runs) + ("all",),
           [(case,) + tuple("" if value == "" else cell(value) for value in values) + (cell(total),)
            for case, values, total in rows],
