@@ -859,3 +859,61 @@ the dropped beats, and every ended frame is done within the recovery time.
      - 18,031 to 20,612 clocks after its start of frame with 5x5
        morphology, 10,391 to 12,932 with 3x3
      - ``test-top``
+
+CI run time
+-----------
+
+``make ci`` runs ``mutants``, ``formal``, ``coverage``, ``test``, ``lint`` and
+``elab``, the longest first, and runs every recipe line through
+``dv/common/cpu_shell.sh``, which adds the line's CPU time (user and system
+time of every process that the line waited for) to ``build/cpu/recipes.txt``.
+At the end of the run, also after a failure, ``dv/common/cpu_table.py`` prints
+the CPU seconds per target, per recipe, per top-level case (from the
+``seconds.txt`` that the case runner writes beside its logs) and per planted
+fault (from ``build/mutants/seconds.txt``), the longest first and with totals.
+A recipe is counted under the first target in that order that needs it. A
+figure that the run did not write is printed as missing. The figures below
+come from these tables.
+
+The run must stay within 7,500 CPU seconds. The planted-fault runner runs
+every row's target on the unchanged design in one copy of the tree, in turn,
+beside the rows, so that targets that build the same harness build it once.
+The proof of M42 gives the shadow copy's next state (``cfg_shadow_d``) to the
+word-level solver, because bit-level SAT had not proved that net after 30
+minutes in either the proof or its control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Target
+     - Before, CPU seconds
+     - After, CPU seconds
+   * - ``mutants``
+     - not measured in full: the proof and the control of M42 were stopped
+       after more than 30 minutes each (``make -j3 mutants``)
+     - 2,980
+   * - ``formal``
+     - not measured apart, recipes unchanged
+     - 1,649
+   * - ``test``
+     - not measured apart, recipes unchanged
+     - 1,592
+   * - ``coverage``
+     - not measured apart, recipes unchanged
+     - 742
+   * - ``lint``
+     - not measured apart, recipes unchanged
+     - 10
+   * - ``elab``
+     - not measured apart, recipes unchanged
+     - 0.4
+   * - whole run, make included
+     - 7,928 on two cores and 10,637 on eight cores (earlier CI runs)
+     - 6,989
+
+The figures after the change come from one ``make -j3 ci`` on eight shared
+cores, which took 49.5 minutes. The two-core figure has not been measured.
+The top-level cases take 1,289 CPU seconds in the simulator
+(``test-top``), 556 on the coverage build and 52 in ``noise-top``, and the
+planted-fault rows with their baselines 1,272.
