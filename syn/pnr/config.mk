@@ -35,6 +35,10 @@ export MACRO_PLACE_HALO = 2 2
 # arc of the slow one; override keeps the platform from setting the list anew
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* XOR2x2_* XNOR2x2_*
 
+# hold repaired with 5 ps to spare, because the detailed route moves a few
+# output paths that global routing left at a slack of zero
+export HOLD_SLACK_MARGIN = 5
+
 # hooks
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))dont_use.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
