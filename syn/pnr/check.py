@@ -12,6 +12,9 @@ REQUIRED = [
     "router_drc",
 ]
 
+# reported, not judged
+FIGURES = ["hold_buffers", "insertion latest", "insertion earliest"]
+
 
 def main():
     unit, path = sys.argv[1], sys.argv[2]
@@ -27,7 +30,7 @@ def main():
         print(f"{unit}: sign-off figures unreadable: {error}")
         return 1
 
-    missing = [name for name in REQUIRED if name not in figures]
+    missing = [name for name in REQUIRED + FIGURES if name not in figures]
     if missing:
         print(f"{unit}: sign-off figures missing: {', '.join(missing)}")
         return 1
@@ -38,7 +41,7 @@ def main():
     if figures["router_drc"] > 0:
         failures.append("router_drc")
 
-    summary = ", ".join(f"{name} {figures[name]:g}" for name in REQUIRED)
+    summary = ", ".join(f"{name} {figures[name]:g}" for name in REQUIRED + FIGURES)
     verdict = "FAIL " + " ".join(failures) if failures else "pass"
     print(f"{unit}: {verdict}: {summary}")
     return 1 if failures else 0

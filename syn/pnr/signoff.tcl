@@ -10,6 +10,25 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# clock insertion at the registers, the latest over corners and the earliest
+set insertion_late 0
+set insertion_early 1e9
+foreach pin [all_registers -clock_pins] {
+  set insertion_late [expr {max($insertion_late, [get_property $pin arrival_max_rise])}]
+  set insertion_early [expr {min($insertion_early, [get_property $pin arrival_min_rise])}]
+}
+puts $signoff [format "insertion latest %.1f" $insertion_late]
+puts $signoff [format "insertion earliest %.1f" $insertion_early]
+
+# buffers left by hold repair, which names them hold and a number
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+    incr hold_buffers
+  }
+}
+puts $signoff "hold_buffers $hold_buffers"
+
 # signal nets with two or more pins and no wire
 set unrouted 0
 set routed 0
