@@ -37,14 +37,14 @@ lint-slang:
 elab:
 	$(call ELAB_CHECK,$(TOP),$(DESIGN_F))
 
-# slow-corner synthesis of the whole block or of one unit
+# slow-corner synthesis of the whole block, or of one unit to the port budget of the layout
 synth:
 	$(call SYNTH_RUN,$(TOP),$(DESIGN_F),syn/egb.sdc,$(BUILD)/synth)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, e.g. UNIT=egb_engine"; exit 1; }
 	mkdir -p $(BUILD)/synth-$(UNIT)
-	$(call SYNTH_RUN,$(UNIT),$(DESIGN_F),syn/egb.sdc,$(BUILD)/synth-$(UNIT))
+	$(call SYNTH_RUN,$(UNIT),$(DESIGN_F),$(PNR_SDC),$(BUILD)/synth-$(UNIT))
 
 # one unit synthesized as for its layout, with the parameters that the top level gives it, and its
 # netlist proved equal to the RTL
@@ -53,7 +53,7 @@ EQUIV_UNIT_BUILD = $(BUILD)/equiv-$(UNIT)
 equiv-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, e.g. UNIT=egb_out"; exit 1; }
 	rm -rf $(EQUIV_UNIT_BUILD)
-	$(call SYNTH_LAYOUT,$(UNIT),$(DESIGN_F),syn/egb.sdc,$(EQUIV_UNIT_BUILD)/synth,$(PNR_PARAMS_$(UNIT)))
+	$(call SYNTH_LAYOUT,$(UNIT),$(DESIGN_F),$(PNR_SDC),$(EQUIV_UNIT_BUILD)/synth,$(PNR_PARAMS_$(UNIT)))
 	$(call EQUIV_RUN,$(UNIT),$(DESIGN_F),$(EQUIV_UNIT_BUILD)/synth/$(UNIT).v,$(EQUIV_UNIT_BUILD)/synth/stages,$(EQUIV_UNIT_BUILD)/equiv,$(PNR_PARAMS_$(UNIT)))
 
 clean:

@@ -3,6 +3,7 @@ PNR_UNITS ?= egb_engine egb_stats egb_morph egb_shadow egb_frame_ctrl egb_tracke
   egb_mask_fork
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_SDC := syn/pnr/constraints.sdc
 PNR_STREAMS ?= 2
 PNR_CORES ?= 2
 
@@ -31,12 +32,13 @@ pnr:
 pnr-run-%:
 	$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
 
-# synthesis, layout and sign-off figures, then equivalence of the routed netlist
+# synthesis to the port budget of the layout, layout and sign-off figures, then equivalence of
+# the routed netlist
 pnr-unit:
 	@test -n "$(PNR_UNIT)" || { echo "set PNR_UNIT, e.g. PNR_UNIT=egb_out"; exit 1; }
 	rm -rf $(PNR_UNIT_BUILD)
 	mkdir -p $(PNR_FLOW_HOME)
-	$(call SYNTH_LAYOUT,$(PNR_UNIT),$(DESIGN_F),syn/egb.sdc,$(PNR_UNIT_BUILD)/synth,$(PNR_PARAMS_$(PNR_UNIT))) \
+	$(call SYNTH_LAYOUT,$(PNR_UNIT),$(DESIGN_F),$(PNR_SDC),$(PNR_UNIT_BUILD)/synth,$(PNR_PARAMS_$(PNR_UNIT))) \
 	  > $(PNR_UNIT_BUILD)/synth.txt 2>&1; \
 	status=$$?; \
 	echo "$(PNR_UNIT): synthesis: $$(grep -h 'cells,' $(PNR_UNIT_BUILD)/synth.txt | head -1)" \
