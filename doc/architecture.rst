@@ -40,7 +40,9 @@ Units
      - frame controller and input stage
      - input FIFO (4,096 pixels), overflow drop and count, line and frame
        length checks and recovery, start of frame and config commit, zone
-       flag lookup, line initialization map, bypass routing
+       flag lookup, line initialization map, bypass routing, the output
+       register toward the engine and the output stage, and the snapshot hold
+       (``egb_stats_gate``) behind it
    * - ``egb_fetch``
      - model fetch DMA
      - raster-order reads of pair records, bursts of up to 16 beats split at
@@ -48,11 +50,12 @@ Units
        buffer, in-order delivery, read error marking, fence gate
    * - ``egb_engine``
      - mixture match and update engine
-     - gain rescale, match, rank-0 distance, background decision, weight,
-       mean and variance update, replacement, renormalization, sort, chroma,
-       initialization and packing at fixed latency, one pixel per clock. The
-       issue, credits and frame constants sit in ``egb_engine`` and the
-       stages behind the issue in ``egb_engine_pipe``
+     - two-entry skid buffers on the pixel and record inputs, gain rescale,
+       match, rank-0 distance, background decision, weight, mean and variance
+       update, replacement, renormalization, sort, chroma, initialization and
+       packing at fixed latency, one pixel per clock. The skids, issue,
+       credits and frame constants sit in ``egb_engine`` and the stages
+       behind the issue in ``egb_engine_pipe``
    * - ``egb_tracker``
      - illumination tracker
      - log-ratio histogram of stable pixels, majority test, divider in
@@ -77,33 +80,35 @@ Units
        credit once both FIFOs freed an entry
    * - ``egb_shadow``
      - shadow classifier
-     - shadow class of foreground pixels from the luma ratio and chroma
-       against the background means
+     - two-entry input skid buffer, shadow class of foreground pixels from
+       the luma ratio and chroma against the background means
    * - ``egb_morph``
      - mask morphology
-     - opening and closing of the mask, 3x3 or 5x5
+     - two-entry input skid buffer, opening and closing of the mask, 3x3 or
+       5x5
    * - ``egb_mask_fork``
      - mask fork
-     - the morphology's output to the statistics and the denoise blender,
-       each beat taken by both
+     - two-entry skid buffer for the morphology's output, whose head goes to
+       the statistics and the denoise blender and leaves once both took it
    * - ``egb_denoise``
      - denoise blender
-     - background and spatial candidates of every pixel, delay line, choice
-       and feathering by clean class, output line buffer, the output port in
-       model frames
+     - two-entry skid buffers for results and classes, background and
+       spatial candidates of every pixel, delay line, choice and feathering
+       by clean class, output line buffer, the output port in model frames
    * - ``egb_stats``
      - zone and tile statistics
-     - mask line packing, tile counts per 64x64 tile, zone counts with the
-       hand-over to the register file, frame completion joined with the
-       writeback's
+     - two-entry input skid buffer, mask line packing, tile counts per 64x64
+       tile, zone counts with the hand-over to the register file, frame
+       completion joined with the writeback's
    * - ``egb_mask_writer``
      - mask DMA
      - 32-word buffer, bursts of up to 16 beats split at 4 KB and at line and
        tile row ends, up to 8 bursts in flight, write error pulses
    * - ``egb_stats_gate``
      - snapshot hold
-     - holds a frame's first pixel at the engine input while two frames are
-       ahead of the statistics unit or of the denoise blender
+     - instantiated in ``egb_frame_ctrl`` behind its output register, holds
+       a frame's first pixel there while two frames are ahead of the
+       statistics unit or of the denoise blender
 
 Shared definitions sit in ``egb_pkg``. RAMs go through ``egb_ram_1p``, FIFOs
 through ``egb_fifo`` and the reset through ``egb_reset_sync``. Every unit has
@@ -127,14 +132,23 @@ The frame controller commits the shadow registers when it pops a start of
 frame from its FIFO, and keeps two snapshots (``egb_snap_t``, with the fields
 of Video streams and frames, Start of frame) indexed by frame parity. Every
 beat carries the parity of its frame. The engine copies the snapshot of a
-parity into its own slot when it issues the first pixel of that frame, and it
-never issues a start of frame of parity ``p`` while a beat of parity ``p`` is
-still in its pipeline. The writeback and the tracker copy the engine's slot
+parity into its own slot when it issues the first pixel of that frame from its
+input skid, and it never issues a start of frame of parity ``p`` while a beat
+of parity ``p`` is still in its pipeline. The engine pulses ``eng_fc_sof`` in
+the clock after it issues a start of frame, and the controller commits the
+next frame only after that pulse, or after the output stage has taken the
+start of a bypass frame. A snapshot slot is therefore never rewritten before
+the engine has copied it. A start also reaches the fetch only after the engine
+has issued the first pixel of the frame before it, and so every beat of the
+frame before that one, its cut marker included, as the fetch's handling of
+cuts requires. The writeback and the tracker copy the engine's slot
 (``eng_snap``) when they take the first record or sample of a frame, and the
 units of the post-engine chain when they take the first beat. The chain can
 lag the engine by more than a frame when frames are short, so
 ``egb_stats_gate`` holds the first pixel of a frame as Post-engine chain,
-Chain entry and forks requires.
+Chain entry and forks requires. The hold sits in the frame controller between
+its output register and ``fc_eng_valid``, and counts a frame as ahead once its
+first pixel has entered the engine's skid, which is no later than its issue.
 
 Unit interfaces
 ---------------
@@ -163,13 +177,22 @@ the paths between units.
        last of a frame. ``init`` is set when the pixel's line is marked in
        the line map or a zone holding the pixel has a reset pending, and
        ``freeze`` when an enabled zone holding it is frozen. ``fc_snap[2]``
-       holds the snapshots by parity
+       holds the snapshots by parity. ``fc_eng_valid`` and ``fc_eng_pix``
+       leave the controller's output register, ``fc_eng_valid`` through the
+       snapshot hold, and ``fc_eng_ready`` is the engine's skid not being
+       full. The line map bit in ``init`` is the map as it stands when the
+       beat leaves the controller. ``eng_fc_sof`` pulses from a flop in the
+       clock after the engine issues a start of frame
    * - fetch to engine
      - ``fetch_eng_valid``, ``fetch_eng_ready`` and ``fetch_eng_rec``
-       (``egb_fetch_rec_t``), one record per pair in address order, popped
-       when the engine issues the even pixel of the pair. When a cut marker
-       follows an even pixel, the pair is completed with its odd pixel
-       treated as padding
+       (``egb_fetch_rec_t``), one record per pair in address order, taken
+       into the engine's record skid while it has room (``fetch_eng_ready``
+       is the skid not being full) and issued with the even pixel of the
+       pair. When a cut marker follows an even pixel, the pair is completed
+       with its odd pixel treated as padding. Records taken up to and
+       including the clock of ``eng_fetch_cut`` belong to the cut frame and
+       are dropped from the skid, and a record taken after that clock is
+       kept
    * - engine to writeback
      - ``eng_wb_valid`` and ``eng_wb_rec`` (``egb_wb_rec_t``) with no ready,
        one record per pair or a cut marker. The engine spends one of its
@@ -233,11 +256,15 @@ Pipelines and latencies
    * - Path
      - As built
    * - input beat to engine
-     - about six clocks through the input FIFO when it is empty. A start of
-       frame costs about four clocks for the commit and the snapshot. The
-       controller runs up to 56 beats ahead of the engine through its zone
-       lookup and output queue, so the next frame's commit and first read
-       overlap the end of the previous frame
+     - about eight clocks to the issue through the input FIFO when it is
+       empty, of which one is the controller's output register and one the
+       engine's pixel skid. A start of frame costs about four clocks for the
+       commit and the snapshot, and its commit waits until two clocks after
+       the engine issued the previous start of frame (``eng_fc_sof``). The controller runs up to 59 beats ahead of
+       the engine's issue, 56 in its zone lookup and output queue, one in its
+       output register and two in the pixel skid, so the next frame's commit
+       and first read overlap the end of the previous frame. A record enters
+       the record skid one clock before it can be issued
    * - engine
      - an even pixel waits in a hold register with its record until its odd
        pixel or a cut marker arrives, then both enter the pipeline on
@@ -261,6 +288,15 @@ Pipelines and latencies
    * - engine result to output port
      - through the chain entry FIFO to the blender, whose output follows the
        classes, several lines behind the results
+   * - post-engine chain
+     - every stream between two units of the chain enters a two-entry skid
+       buffer at the receiving unit, so every ready comes from count flops.
+       The skid buffers of the shadow classifier, the morphology, the mask
+       fork and both inputs of the blender add one clock each. The
+       statistics unit's skid buffer is its input stage and adds none. From
+       the chain entry, the buffers add three clocks to the path of a class
+       to the statistics unit, four to the blender's class side and one to
+       its result side
    * - tracker
      - six stages from sample to bin. At the end of a frame the fullest bin,
        the majority test and a one-bit-per-clock divider take about 66 clocks
@@ -363,13 +399,20 @@ sum and the chroma difference, the column sum and its absolute value, the
 chroma limit and the window shift, two adds of the window sums, the two ratio
 products, the two compares, and the class into a 16-entry output FIFO. Steps
 issue only while the FIFO has room for every output in flight, so the pipeline
-itself never stalls. A frame's first beat waits until the previous frame has
-left the pipeline, because the frame settings are single registers.
+itself never stalls. Results enter through a two-entry skid buffer, and each
+entry holds the frame settings that its beat took from the snapshot beside
+the result. A frame's first beat waits at the head of that buffer until the
+previous frame has left the pipeline, because the frame settings are single
+registers.
 
 Denoise blender
 ---------------
 
 ``egb_denoise`` has a result side and a class side that meet at a delay line.
+Each side takes its stream through a two-entry skid buffer. The result buffer
+holds beside each result the frame settings that it took from the snapshot,
+and ``denoise_gate_start`` follows the port's handshake of a frame's first
+result.
 ``egb_denoise_window`` takes the results in pairs. The even pixel waits in a
 hold register until its odd partner arrives, and the pair is one window step.
 At most one step is issued every second clock, so the single-port line buffer
@@ -413,7 +456,7 @@ false path, because it sees the reset net before it is buffered.
 In ``make synth`` the whole block has 306,199 cells and 77,046 registers and
 meets 360 MHz by 13 ps by the layout estimate, on a path of the engine's sort
 from the coarse key to the sort key. The slack of every unit, synthesized as
-for its layout, is given in `Eggplant-BGS`, Layout. The denoise blender alone
+for its layout, is given in `Unit figures`_. The denoise blender alone
 (``make pnr``, synthesis step) has 44,341 cells, 10,950 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
 result input's delay of 700 ps to the window's job queue.
@@ -562,3 +605,33 @@ proved equivalent to the unit's RTL. The figures of every unit are given in
 of wall time and 4,249 s of CPU time (user and system) on an eight-core
 machine that other jobs shared. The denoise blender takes the longest, about
 half of that time on its own.
+
+Unit figures
+~~~~~~~~~~~~
+
+Every figure below was measured by ``make pnr``. Slacks are in picoseconds.
+The cells and the synthesis slack come from the unit's slow-corner synthesis,
+the slack by the layout estimate, and the hold buffers are those that the
+flow's hold repair inserted.
+
+.. csv-table::
+   :header-rows: 1
+
+   "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
+   BC", "Hold BC", "Hold buffers", "Unrouted nets", "Router
+   violations", "Equivalence"
+   "mixture engine", "61,333", "55", "62.3", "50.1", "220.7", "18.8", "14,200", "0", "0", "proved"
+   "denoise blender", "44,341", "248", "5.3", "53.6", "181.5", "12.7", "15,037", "0", "0", "proved"
+   "frame controller", "41,362", "42", "57.8", "55.8", "376.4", "8.8", "10,891", "0", "0", "proved"
+   "statistics", "31,728", "315", "347.4", "58.0", "506.7", "25.5", "6,476", "0", "0", "proved"
+   "statistics fork", "28,872", "354", "89.7", "32.5", "361.4", "21.3", "865", "0", "0", "proved"
+   "illumination tracker", "28,447", "78", "366.8", "60.2", "521.0", "26.4", "684", "0", "0", "proved"
+   "model writeback", "25,361", "185", "385.9", "76.1", "530.0", "16.1", "3,427", "0", "0", "proved"
+   "model fetch", "19,804", "863", "339.9", "70.3", "566.3", "20.3", "6,283", "0", "0", "proved"
+   "mask morphology", "17,593", "442", "375.5", "59.9", "522.6", "7.6", "1,694", "0", "0", "proved"
+   "register file", "11,833", "532", "277.4", "39.8", "545.6", "29.5", "2,884", "0", "0", "proved"
+   "shadow classifier", "7,670", "585", "337.7", "46.9", "675.2", "12.8", "555", "0", "0", "proved"
+   "output stage", "420", "1165", "172.8", "13.8", "244.1", "28.1", "14", "0", "0", "proved"
+   "mask fork", "73", "1264", "106.4", "46.3", "156.9", "46.5", "1", "0", "0", "proved"
+   "frame gate", "21", "1197", "40.1", "40.6", "82.8", "39.5", "1", "0", "0", "proved"
+   "reset synchronizer", "5", "1886", "548.0", "38.4", "630.3", "31.2", "1", "0", "0", "proved"
