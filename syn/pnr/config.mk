@@ -18,9 +18,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan; the reset synchronizer, the frame gate and the mask fork are too
-# small for the power straps at any utilization, so they get a fixed core
-ifneq ($(filter $(PNR_UNIT),egb_reset_sync egb_stats_gate egb_mask_fork),)
+# floorplan; the reset synchronizer and the mask fork are too small for the
+# power straps at any utilization, so they get a fixed core
+ifneq ($(filter $(PNR_UNIT),egb_reset_sync egb_mask_fork),)
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
 else

@@ -1,6 +1,5 @@
 PNR_UNITS ?= egb_engine egb_stats egb_morph egb_shadow egb_frame_ctrl egb_tracker egb_fetch \
-  egb_writeback egb_regs egb_out egb_stats_fork egb_reset_sync egb_stats_gate egb_denoise \
-  egb_mask_fork
+  egb_writeback egb_regs egb_out egb_stats_fork egb_reset_sync egb_denoise egb_mask_fork
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_SDC := syn/pnr/constraints.sdc
