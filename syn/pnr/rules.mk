@@ -1,5 +1,6 @@
-PNR_UNITS ?= egb_engine egb_stats egb_morph egb_shadow egb_frame_ctrl egb_tracker egb_fetch \
-  egb_writeback egb_regs egb_out egb_stats_fork egb_reset_sync egb_denoise egb_mask_fork
+# the longest first, so that the streams end together
+PNR_UNITS ?= egb_denoise egb_engine egb_frame_ctrl egb_stats egb_morph egb_shadow egb_tracker \
+  egb_fetch egb_writeback egb_regs egb_out egb_stats_fork egb_reset_sync egb_mask_fork
 PNR_BUILD := $(abspath $(BUILD))/pnr
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_SDC := syn/pnr/constraints.sdc
