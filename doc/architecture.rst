@@ -449,24 +449,27 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes the whole block at the slow corner (SS) with the
-RVT cells and the fakeram7 macros, and ``make synth-unit UNIT=...`` one unit
-with the same settings. Synthesis reads ``syn/egb.sdc``, where the reset is a
-false path, because it sees the reset net before it is buffered.
+RVT cells and the fakeram7 macros and reads ``syn/egb.sdc``, where the reset
+is a false path, because it sees the reset net before it is buffered.
+``make synth-unit UNIT=...`` synthesizes one unit with the same cells and the
+port budget of the layout (Port budget).
 
-In ``make synth`` the whole block has 306,199 cells and 77,046 registers and
-meets 360 MHz by 13 ps by the layout estimate, on a path of the engine's sort
+In ``make synth`` the whole block has 312,405 cells, 78,395 registers and 59
+macros (47 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
+meets 360 MHz by 10 ps by the layout estimate, on a path of the engine's sort
 from the coarse key to the sort key. The slack of every unit, synthesized as
 for its layout, is given in `Unit figures`_. The denoise blender alone
-(``make pnr``, synthesis step) has 44,341 cells, 10,950 registers, 34
+(``make pnr``, synthesis step) has 45,153 cells, 11,188 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
-result input's delay of 700 ps to the window's job queue.
+read pointer of the result skid buffer to the window's count of pending
+candidates.
 
 Layout
 ------
 
 The block is laid out unit by unit. ``MAX_WIDTH`` shrinks only the line
 buffers of the fetch, the shadow classifier, the morphology and the
-statistics, and the engine alone has 61,333 cells (``make pnr``), so a block
+statistics, and the engine alone has 63,478 cells (``make pnr``), so a block
 of reduced size would stay far above 40,000 cells. The engine, the denoise
 blender and the frame controller are above 40,000 cells and are laid out
 whole.
@@ -474,12 +477,12 @@ whole.
 Every unit is taken through the stock OpenROAD-flow-scripts from one
 configuration and one SDC file (``syn/pnr/config.mk`` and
 ``syn/pnr/constraints.sdc``). Its netlist comes from the slow-corner synthesis
-of ``make synth``, run on the unit alone without the ``XOR2x2`` and
-``XNOR2x2`` cells, whose fast-corner timing lacks an arc. Parameters that the
-top level sets are passed to the unit by ``PNR_PARAMS_<unit>`` in
-``syn/pnr/rules.mk`` (``WB_CREDITS`` of 64 for the engine and the writeback).
-``make equiv-unit UNIT=...`` runs the same synthesis of one unit and proves
-its netlist equivalent to the RTL.
+of ``make synth``, run on the unit alone with the same SDC file and without the
+``XOR2x2`` and ``XNOR2x2`` cells, whose fast-corner timing lacks an arc.
+Parameters that the top level sets are passed to the unit by
+``PNR_PARAMS_<unit>`` in ``syn/pnr/rules.mk`` (``WB_CREDITS`` of 64 for the
+engine and the writeback). ``make equiv-unit UNIT=...`` runs the same
+synthesis of one unit and proves its netlist equivalent to the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -490,11 +493,12 @@ its netlist equivalent to the RTL.
    * - clock
      - 2,777 ps (360 MHz)
    * - input and output delay
-     - 50 ps minimum on every port but the clock. The maximum is 700 ps at
-       the ports of the block, and between units it follows the port budget
-       below
+     - the maximum from the port budget below, 700 ps at the ports of the
+       block. The minimum is 50 ps after the clock at a register of the
+       unit, on every port but the clock
    * - reset
-     - timed like any other input after placement (recovery and removal)
+     - timed like data from the synchronizer's last flop (recovery and
+       removal)
    * - corners
      - timing repaired and signed off at WC (SS, 0.63 V, 100 C) and BC (FF,
        0.77 V, 25 C), sign-off on parasitics extracted from the routed
@@ -504,134 +508,175 @@ its netlist equivalent to the RTL.
    * - floorplan
      - 40% utilization, aspect ratio one, placement density 0.60, macro
        halo 2 um
-   * - reset synchronizer, frame gate, mask fork
+   * - reset synchronizer, mask fork
      - fixed core of 26 um by 26 um, because the power straps do not fit a
        core sized by utilization
    * - denoise blender
      - 36 RAM macros placed by the flow's macro placer, die of 510 um by
        510 um
 
+Port budget
+~~~~~~~~~~~
+
 The ports of every unit share the 2,777 ps period with the units they connect
-to. Each net between two units is given an arrival time. The driving unit must
-bring the net to its port by then, and the receiving unit gets the rest of the
-period, so the two port delays of a net add up to one period and a path from a
-flop of one unit to a flop of another is timed within one clock. A net arrives
-at 1,389 ps, or at 700 ps when it is driven straight from a flop, which leaves
-the receiving unit 2,077 ps. Where a ready or a pass-through crosses several
-units without a flop, each net of the chain has its own arrival, given below.
-The ports of the block keep their external 700 ps, the gates of the top level
-get 100 ps between the units they join, and every port keeps a minimum delay
-of 50 ps for hold. The wires of the top level are in neither unit's share.
-Synthesis of a unit, for ``synth-unit`` and for the layout, reads
-``syn/egb.sdc`` with 700 ps at every port.
+to. Every net between two units is given a wire allowance of 150 ps at the top
+level, and its driving and receiving unit share the rest, so the two budgets
+and the wire of a net add up to one period. A net that leaves a flop of its
+driver arrives at the registered launch of 860 ps, and the receiver gets the
+remaining 1,767 ps. A net that its receiver takes straight into a skid buffer
+leaves the receiver the registered capture of 500 ps, and the driver must
+bring it to its port by 2,127 ps. The ports of the block keep their external
+700 ps, and a gate of the top level between two units takes 100 ps out of the
+receiver's share. Synthesis of a unit, for ``synth-unit``, ``equiv-unit`` and
+the layout, reads the same SDC file, so its slack estimate times the paths
+between units too.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 40 20
+   :widths: 25 15 60
+
+   * - Figure
+     - Value
+     - Made of
+   * - wire allowance
+     - 150 ps
+     - the top-level wire of every net between two units
+   * - registered launch
+     - 860 ps
+     - the latest clock insertion at a register, 606 ps in the denoise
+       blender, and the slowest path from a register to its port through
+       the port buffer, 254 ps in the engine, both at WC
+   * - registered capture
+     - 500 ps
+     - a port buffer, the fanout of an input to both entries of a skid
+       buffer, the entry's enable and mux and the setup time, at WC
+   * - minimum delay
+     - 50 ps
+     - the clock to output of a flop, 39 ps, and a port buffer, 12 ps, at BC
+   * - block port
+     - 700 ps
+     - the block's external budget
+   * - top-level gate
+     - 100 ps
+     - the joined end of frame and idle, and the select of the video output
+
+The clock insertion and the register to port delays were read from the clock
+latency and the register to output paths of units routed by
+``make pnr-unit`` on the RTL before the skid buffers. ``make pnr`` reports the
+latest and the earliest insertion of every unit with its sign-off figures.
+
+Most nets leave a flop of their driver, and the readys of the engine's inputs
+and of the mask chain leave the count flops of a skid buffer. The remaining
+nets have their own arrival at the driver's port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 12 28
 
    * - Net
      - From, to
      - Arrival (ps)
-   * - ``fc_eng_valid``
-     - frame controller, frame gate
-     - 1,000
-   * - ``fc_eng_pix``
-     - frame controller, engine
-     - 1,410
-   * - ``fc_eng_sof`` (through a top-level gate)
-     - frame controller, frame gate
-     - 1,510
-   * - ``gate_eng_valid``
-     - frame gate, engine
-     - 1,710
-   * - ``fetch_eng_ready``
-     - engine, fetch
-     - 2,050
-   * - ``eng_gate_ready``
-     - engine, frame gate
-     - 2,110
-   * - ``fc_eng_ready``
-     - frame gate, frame controller
-     - 2,230
-   * - ``fc_out_ready``
-     - output stage, frame controller
-     - 1,700
-   * - ``fork_shadow_*``
-     - chain entry, shadow classifier
-     - 1,300
-   * - ``fork_denoise_*``
-     - chain entry, denoise blender
-     - 1,250
-   * - ``shadow_morph_*``
-     - shadow classifier, morphology
-     - 1,000
+     - Reason
+   * - ``fc_eng_valid``, ``fc_eng_pix``, ``fetch_eng_valid``,
+       ``fetch_eng_rec``
+     - frame controller and fetch, engine
+     - 2,127
+     - taken into the engine's skid buffers
+   * - ``fork_shadow_*``, ``fork_denoise_*``
+     - chain entry, shadow classifier and denoise blender
+     - 2,127
+     - read mux of a queue, taken into a skid buffer
+   * - ``shadow_morph_*``, ``morph_mask_*``
+     - shadow classifier, morphology, mask fork
+     - 2,127
+     - taken into a skid buffer
    * - ``mask_stats_*``, ``mask_denoise_*``
      - mask fork, statistics and denoise blender
-     - 1,000
-   * - ``stats_mask_ready``
-     - statistics, mask fork
-     - 1,100
-   * - ``denoise_mask_ready``
-     - denoise blender, mask fork
-     - 1,300
-   * - ``mask_morph_ready``
-     - mask fork, morphology
-     - 1,500
-   * - ``morph_shadow_ready``
-     - morphology, shadow classifier
-     - 1,900
-   * - ``shadow_fork_ready``
-     - shadow classifier, chain entry
-     - 2,200
-   * - ``denoise_fork_ready``
-     - denoise blender, chain entry
-     - 1,600
+     - 2,127
+     - head of the fork's skid buffer behind the valid gate, taken into a
+       skid buffer
+   * - ``fc_out_ready``
+     - output stage, frame controller
+     - 1,410
+     - follows the frame controller's pixel, so the path crosses two
+       boundaries in one clock. The output stage gets 400 ps for its part
+   * - ``eng_fc_idle``, ``fetch_fc_idle``, ``out_idle``, ``denoise_idle``
+     - engine, fetch, output stage and denoise blender, frame controller
+     - 1,060
+     - several state bits joined behind their flops, waited for only to
+       start a frame
+   * - ``out_fc_eof``, ``out_fc_idle``
+     - top-level gate, frame controller
+     - 960, 1,160
+     - the end of frame and the idle flag of the output stage and the
+       blender joined at the top level
+   * - ``m_axis_video_*``
+     - output stage and denoise blender, block port
+     - 1,977
+     - the select of the top level ahead of the block's 700 ps
 
-Hold repair pads every input path by about the clock tree's insertion delay
-(about 180 ps at the fetch's flops, ``make pnr``) against the minimum input
-delay of 50 ps, and stays within the flow's own limit of a fifth of the
-design. The buffers that it inserted in each unit are given in
-`Eggplant-BGS`, Layout.
+Hold
+~~~~
 
-The few gates of the top level itself are not laid out: the start-of-frame
-qualifier of the frame gate, the choice of the output stream between the
-blender and the output stage, the joined end-of-frame and idle signals and the
-constant outputs.
+The minimum input and output delays count from the clock at a register of the
+unit, the first flip-flop of its netlist, so they follow the unit's own
+insertion at each corner. This takes the top level to balance the clocks of
+all units, as a chip's clock tree would. A net from a flop then changes no
+earlier than 50 ps after the clock, the clock to output and the port buffer at
+BC (``make pnr-unit PNR_UNIT=egb_out``, register to output paths). A driver
+must hold its outputs that long, and a receiver may rely on it, so hold repair
+pads only the paths that are short against the skew within a unit. A fixed
+minimum delay cannot do the same, because the insertion at WC is about twice
+that at BC (268 ps against 139 ps in the engine, ``make pnr``). Such a figure
+either pads every input path at WC or leaves short paths unrepaired at BC.
+Hold is repaired with 5 ps to spare (``HOLD_SLACK_MARGIN``), because the
+detailed route moves a few output paths that global routing left at a slack of
+zero. The hold buffers of every unit, and those of the constraints before the
+port budget, are given in `Unit figures`_.
+
+The few gates of the top level itself are not laid out: the choice of the
+output stream between the blender and the output stage, the joined
+end-of-frame and idle signals and the constant outputs.
 
 ``make pnr`` runs the units two at a time on two cores each (``PNR_STREAMS``,
-``PNR_CORES``), and ``PNR_UNITS`` selects units. Each routed netlist is then
-proved equivalent to the unit's RTL. The figures of every unit are given in
-`Eggplant-BGS`, Layout. With the defaults, all fifteen units took 40 minutes
-of wall time and 4,249 s of CPU time (user and system) on an eight-core
-machine that other jobs shared. The denoise blender takes the longest, about
-half of that time on its own.
+``PNR_CORES``), the denoise blender first, and ``PNR_UNITS`` selects units.
+Each routed netlist is then proved equivalent to the unit's RTL. With
+``PNR_STREAMS=3 PNR_CORES=2``, all fourteen units took 23 minutes of wall
+time and 1,718 s of CPU time (user and system) on an eight-core machine that
+other jobs shared. The denoise blender takes the longest, about 18 minutes on
+its own.
 
 Unit figures
 ~~~~~~~~~~~~
 
 Every figure below was measured by ``make pnr``. Slacks are in picoseconds.
 The cells and the synthesis slack come from the unit's slow-corner synthesis,
-the slack by the layout estimate, and the hold buffers are those that the
-flow's hold repair inserted.
+the slack by the layout estimate. The hold buffers are those that hold repair
+left in the routed unit, and those before were measured by ``make pnr`` with
+the RTL and the constraints that came before the port budget, where the
+snapshot hold was laid out as a unit of its own with one hold buffer.
 
 .. csv-table::
    :header-rows: 1
 
    "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
-   BC", "Hold BC", "Hold buffers", "Unrouted nets", "Router
-   violations", "Equivalence"
-   "mixture engine", "61,333", "55", "62.3", "50.1", "220.7", "18.8", "14,200", "0", "0", "proved"
-   "denoise blender", "44,341", "248", "5.3", "53.6", "181.5", "12.7", "15,037", "0", "0", "proved"
-   "frame controller", "41,362", "42", "57.8", "55.8", "376.4", "8.8", "10,891", "0", "0", "proved"
-   "statistics", "31,728", "315", "347.4", "58.0", "506.7", "25.5", "6,476", "0", "0", "proved"
-   "statistics fork", "28,872", "354", "89.7", "32.5", "361.4", "21.3", "865", "0", "0", "proved"
-   "illumination tracker", "28,447", "78", "366.8", "60.2", "521.0", "26.4", "684", "0", "0", "proved"
-   "model writeback", "25,361", "185", "385.9", "76.1", "530.0", "16.1", "3,427", "0", "0", "proved"
-   "model fetch", "19,804", "863", "339.9", "70.3", "566.3", "20.3", "6,283", "0", "0", "proved"
-   "mask morphology", "17,593", "442", "375.5", "59.9", "522.6", "7.6", "1,694", "0", "0", "proved"
-   "register file", "11,833", "532", "277.4", "39.8", "545.6", "29.5", "2,884", "0", "0", "proved"
-   "shadow classifier", "7,670", "585", "337.7", "46.9", "675.2", "12.8", "555", "0", "0", "proved"
-   "output stage", "420", "1165", "172.8", "13.8", "244.1", "28.1", "14", "0", "0", "proved"
-   "mask fork", "73", "1264", "106.4", "46.3", "156.9", "46.5", "1", "0", "0", "proved"
-   "frame gate", "21", "1197", "40.1", "40.6", "82.8", "39.5", "1", "0", "0", "proved"
-   "reset synchronizer", "5", "1886", "548.0", "38.4", "630.3", "31.2", "1", "0", "0", "proved"
+   BC", "Hold BC", "Hold buffers", "Hold buffers before", "Unrouted nets",
+   "Router violations", "Equivalence"
+   "mixture engine", "63,478", "1", "238.5", "48.8", "485.9", "7.3", "3,246", "14,200", "0", "0", "proved"
+   "denoise blender", "45,153", "15", "227.7", "41.2", "514.0", "14.3", "182", "15,037", "0", "0", "proved"
+   "frame controller", "43,102", "2", "176.4", "53.2", "479.1", "5.7", "2,108", "10,891", "0", "0", "proved"
+   "statistics", "31,804", "166", "423.7", "33.4", "485.3", "17.2", "587", "6,476", "0", "0", "proved"
+   "statistics fork", "28,893", "367", "558.8", "39.7", "697.8", "9.2", "56", "865", "0", "0", "proved"
+   "illumination tracker", "28,436", "62", "510.6", "45.4", "670.4", "12.8", "34", "684", "0", "0", "proved"
+   "model writeback", "25,352", "19", "70.1", "27.8", "115.4", "10.2", "994", "3,427", "0", "0", "proved"
+   "model fetch", "19,799", "491", "455.0", "42.7", "742.9", "18.3", "148", "6,283", "0", "0", "proved"
+   "mask morphology", "17,936", "76", "297.7", "26.8", "476.1", "14.7", "1,394", "1,694", "0", "0", "proved"
+   "register file", "11,840", "233", "541.6", "58.5", "695.0", "6.1", "172", "2,884", "0", "0", "proved"
+   "shadow classifier", "8,474", "54", "373.5", "65.5", "455.6", "11.3", "57", "555", "0", "0", "proved"
+   "output stage", "420", "47", "214.2", "44.6", "309.7", "13.0", "6", "14", "0", "0", "proved"
+   "mask fork", "280", "162", "306.9", "36.2", "406.7", "17.1", "0", "1", "0", "0", "proved"
+   "reset synchronizer", "5", "669", "700.8", "33.1", "785.9", "8.6", "0", "1", "0", "0", "proved"
+
+The clock insertion at the registers reaches 421 ps at WC in the denoise
+blender, 268 ps in the engine and 249 ps in the frame controller (``make
+pnr``, latest insertion), within the registered launch.
