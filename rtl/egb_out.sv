@@ -40,9 +40,14 @@ module egb_out
     logic [AXIS_DATA_W-1:0] tdata;
   } beat_t;
 
+  pixel_t in_pix;
   pixel_t head;
   logic head_valid;
   logic head_take;
+  // only the bound checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SKID_COUNT_W-1:0] in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic fill_q;
   logic [COORD_W-1:0] fill_x_q;
@@ -58,7 +63,7 @@ module egb_out
   logic [SKID_COUNT_W-1:0] skid_count;
   logic skid_pop;
 
-  assign head = '{
+  assign in_pix = '{
           cut: fc_out_pix.cut,
           sof: fc_out_pix.sof,
           eol: fc_out_pix.eol,
@@ -69,8 +74,21 @@ module egb_out
           chroma: fc_out_pix.chroma
       };
 
-  assign head_valid = fc_out_valid;
-  assign fc_out_ready = head_take;
+  // input skid, so the ready toward the frame controller leaves the count flops
+  egb_fifo #(
+      .WIDTH($bits(pixel_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_in_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fc_out_valid),
+      .push_ready(fc_out_ready),
+      .push_data (in_pix),
+      .pop_valid (head_valid),
+      .pop_ready (head_take),
+      .pop_data  (head),
+      .count     (in_count)
+  );
 
   // beat formatting and cut-line completion
   // A cut at a line boundary sends nothing, so its end of frame is reported
@@ -167,6 +185,6 @@ module egb_out
     end
   end
 
-  assign out_fc_idle = !fill_q && (skid_count == '0);
+  assign out_fc_idle = !head_valid && !fill_q && (skid_count == '0);
 
 endmodule
