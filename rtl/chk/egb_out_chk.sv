@@ -13,7 +13,9 @@ module egb_out_chk
     input logic     [AXIS_DATA_W-1:0] m_axis_video_tdata,
     input logic                       m_axis_video_tuser,
     input logic                       m_axis_video_tlast,
-    input logic                       out_fc_eof
+    input logic                       out_fc_eof,
+    input logic                       head_valid,
+    input logic     [            1:0] in_count
 );
 
   logic port_line_open_q;
@@ -71,6 +73,14 @@ module egb_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_out_valid && !fc_out_ready |=> fc_out_valid && (pix_used == pix_used_prev_q))
   else $error("bypass beat changed before it was taken");
+
+  // input skid
+  assert property (@(posedge clk) disable iff (!rst_n) in_count <= 2'd2)
+  else $error("input skid count past two entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_out_ready == (in_count != 2'd2) && head_valid == (in_count != 2'd0))
+  else $error("input skid ready or valid not formed from its count");
 
   // fields not checked here
   logic unused_fields;
