@@ -97,18 +97,11 @@ if {[llength [get_ports -quiet rst_sync_n]] > 0} {
 arrive_out $capture_arrival {fc_eng_valid fc_eng_pix fetch_eng_valid fetch_eng_rec
   fork_shadow_valid fork_shadow_result fork_denoise_valid fork_denoise_result
   shadow_morph_valid shadow_morph_pix morph_stats_valid morph_stats_pix
-  mask_stats_valid mask_stats_pix mask_denoise_valid mask_denoise_pix}
+  mask_stats_valid mask_stats_pix mask_denoise_valid mask_denoise_pix fc_out_valid fc_out_pix}
 arrive_in $capture_arrival {fc_eng_valid fc_eng_pix fetch_eng_valid fetch_eng_rec
   res_shadow_valid res_shadow_result res_denoise_valid res_denoise_result
   cls_morph_valid cls_morph_pix morph_mask_valid morph_mask_pix
-  morph_stats_valid morph_stats_pix mask_denoise_valid mask_denoise_pix}
-
-# The output stage's ready follows the pixel of the frame controller, so this
-# path crosses two boundaries in one cycle. The output stage gets 400 ps for
-# its part.
-set out_ready_arrival [expr {$launch_delay + $wire_delay + 400}]
-arrive_out $out_ready_arrival fc_out_ready
-arrive_in $out_ready_arrival fc_out_ready
+  morph_stats_valid morph_stats_pix mask_denoise_valid mask_denoise_pix fc_out_valid fc_out_pix}
 
 # The idle flags join several state bits behind their flops, and the frame
 # controller waits for them only to start a frame, so they get 200 ps more.
