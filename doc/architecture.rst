@@ -67,8 +67,8 @@ Units
        watermark
    * - ``egb_out``
      - output stage
-     - bypass frames to the output port, cut-line completion, a two-entry
-       skid buffer
+     - bypass frames to the output port, cut-line completion, two-entry
+       skid buffers at its input and its output
    * - ``egb_regs``
      - register file
      - APB4 subordinate, shadow and active copies, commit at start of frame,
@@ -283,8 +283,8 @@ Pipelines and latencies
        rounded up to a power of two) for bursts whose last beat still waits
        in the register
    * - bypass pixel to output port
-     - two clocks from ``fc_out_pix`` to ``m_axis_video`` through a two-entry
-       skid buffer
+     - three clocks from ``fc_out_pix`` to ``m_axis_video`` through the
+       input and output skid buffers
    * - engine result to output port
      - through the chain entry FIFO to the blender, whose output follows the
        classes, several lines behind the results
@@ -595,11 +595,10 @@ nets have their own arrival at the driver's port.
      - 2,127
      - head of the fork's skid buffer behind the valid gate, taken into a
        skid buffer
-   * - ``fc_out_ready``
-     - output stage, frame controller
-     - 1,410
-     - follows the frame controller's pixel, so the path crosses two
-       boundaries in one clock. The output stage gets 400 ps for its part
+   * - ``fc_out_valid``, ``fc_out_pix``
+     - frame controller, output stage
+     - 2,127
+     - taken into a skid buffer
    * - ``eng_fc_idle``, ``fetch_fc_idle``, ``out_idle``, ``denoise_idle``
      - engine, fetch, output stage and denoise blender, frame controller
      - 1,060
