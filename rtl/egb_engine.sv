@@ -5,30 +5,36 @@ module egb_engine
     parameter int unsigned WB_CREDITS  = 128,
     parameter int unsigned OUT_CREDITS = 64
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    fc_eng_valid,
-    output logic                    fc_eng_ready,
-    input  egb_pix_t                fc_eng_pix,
-    input  egb_snap_t         [1:0] fc_snap,
-    input  logic                    fetch_eng_valid,
-    output logic                    fetch_eng_ready,
-    input  egb_fetch_rec_t          fetch_eng_rec,
-    output logic                    eng_fetch_cut,
-    output logic                    eng_wb_valid,
-    output egb_wb_rec_t             eng_wb_rec,
-    input  logic                    wb_eng_credit,
-    output logic                    eng_out_valid,
-    output egb_result_t             eng_out_result,
-    input  logic                    out_eng_credit,
-    output logic                    eng_trk_valid,
-    output egb_track_sample_t       eng_trk_sample,
-    input  egb_gain_t               trk_eng_gain,
-    input  logic                    trk_eng_ready,
-    output egb_snap_t         [1:0] eng_snap,
-    output logic                    eng_fc_idle,
-    output logic                    eng_fc_sof,
-    output logic                    eng_regs_read_error
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            fc_eng_valid,
+    output logic                            fc_eng_ready,
+    input  egb_pix_t                        fc_eng_pix,
+    input  logic                            fc_eng_map_init,
+    input  logic                            fc_eng_map_valid,
+    input  logic                            fc_eng_map_invalidate,
+    input  logic              [COORD_W-1:0] fc_eng_map_line,
+    input  logic                            fc_eng_map_line_init,
+    output logic                            eng_fc_skid_empty,
+    input  egb_snap_t         [        1:0] fc_snap,
+    input  logic                            fetch_eng_valid,
+    output logic                            fetch_eng_ready,
+    input  egb_fetch_rec_t                  fetch_eng_rec,
+    output logic                            eng_fetch_cut,
+    output logic                            eng_wb_valid,
+    output egb_wb_rec_t                     eng_wb_rec,
+    input  logic                            wb_eng_credit,
+    output logic                            eng_out_valid,
+    output egb_result_t                     eng_out_result,
+    input  logic                            out_eng_credit,
+    output logic                            eng_trk_valid,
+    output egb_track_sample_t               eng_trk_sample,
+    input  egb_gain_t                       trk_eng_gain,
+    input  logic                            trk_eng_ready,
+    output egb_snap_t         [        1:0] eng_snap,
+    output logic                            eng_fc_idle,
+    output logic                            eng_fc_sof,
+    output logic                            eng_regs_read_error
 );
 
   localparam int unsigned WB_CREDIT_W = $clog2(WB_CREDITS + 1);
@@ -81,7 +87,14 @@ module egb_engine
   // input skids
   logic fc_skid_valid;
   logic fc_skid_take;
+  egb_pix_t fc_skid_entry;
   egb_pix_t fc_skid_pix;
+  logic [SKID_DEPTH-1:0] skid_map_init_q;
+  logic [SKID_DEPTH-1:0][COORD_W-1:0] skid_map_line_q;
+  logic skid_map_write_q;
+  logic skid_map_read_q;
+  logic fc_skid_push;
+  logic fc_skid_map_init;
   logic fetch_skid_valid;
   logic fetch_skid_take;
   logic fetch_skid_drop;
@@ -104,9 +117,50 @@ module egb_engine
       .push_data (fc_eng_pix),
       .pop_valid (fc_skid_valid),
       .pop_ready (fc_skid_take),
-      .pop_data  (fc_skid_pix),
+      .pop_data  (fc_skid_entry),
       .count     (fc_skid_count)
   );
+
+  // Map bits of the pixel skid, kept beside the entries and pointed to as the skid is.
+  // A map change reaches them a clock after the map took it. No pixel of that line can
+  // issue in that clock, because its record is read only after the writeback's fence
+  // passed the line, and the fence passes a line in the clock after its report.
+  assign fc_skid_push = fc_eng_valid && fc_eng_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_map_write_q <= 1'b0;
+      skid_map_read_q  <= 1'b0;
+    end else begin
+      if (fc_skid_push) begin
+        skid_map_write_q <= !skid_map_write_q;
+      end
+      if (fc_skid_take) begin
+        skid_map_read_q <= !skid_map_read_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
+      if (fc_skid_push && (skid_map_write_q == entry[0])) begin
+        skid_map_init_q[entry] <= fc_eng_map_init;
+        skid_map_line_q[entry] <= fc_eng_pix.line;
+      end else if (fc_eng_map_invalidate) begin
+        skid_map_init_q[entry] <= 1'b1;
+      end else if (fc_eng_map_valid && (skid_map_line_q[entry] == fc_eng_map_line)) begin
+        skid_map_init_q[entry] <= fc_eng_map_line_init;
+      end
+    end
+  end
+
+  assign fc_skid_map_init  = skid_map_init_q[skid_map_read_q] && !fc_skid_entry.cut;
+  assign eng_fc_skid_empty = !fc_skid_valid;
+
+  always_comb begin
+    fc_skid_pix = fc_skid_entry;
+    fc_skid_pix.init = fc_skid_entry.init || fc_skid_map_init;
+  end
 
   egb_fifo #(
       .WIDTH($bits(egb_fetch_rec_t)),

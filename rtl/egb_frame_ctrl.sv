@@ -17,6 +17,12 @@ module egb_frame_ctrl
     output logic                             fc_eng_valid,
     input  logic                             fc_eng_ready,
     output egb_pix_t                         fc_eng_pix,
+    output logic                             fc_eng_map_init,
+    output logic                             fc_eng_map_valid,
+    output logic                             fc_eng_map_invalidate,
+    output logic           [    COORD_W-1:0] fc_eng_map_line,
+    output logic                             fc_eng_map_line_init,
+    input  logic                             eng_fc_skid_empty,
     output logic                             fc_fetch_start,
     output egb_snap_t                        fc_fetch_snap,
     output logic                             fc_fetch_prev_cut,
@@ -51,9 +57,10 @@ module egb_frame_ctrl
   localparam int unsigned PIPE_COUNT_W = $clog2(PIPE_DEPTH + 1);
   localparam int unsigned FRAMES = 4;
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAMES + 1);
-  localparam int unsigned MAP_LOOKUPS = 2;
+  localparam int unsigned MAP_LOOKUPS = 3;
   localparam int unsigned MAP_HEAD = 0;
   localparam int unsigned MAP_HELD = 1;
+  localparam int unsigned MAP_REPORT = 2;
 
   typedef struct packed {
     logic             tuser;
@@ -175,8 +182,13 @@ module egb_frame_ctrl
   logic eng_valid_q;
   logic bypass_valid_q;
   egb_pix_t out_pix_q;
-  logic eng_init_q;
-  logic eng_init_d;
+  logic eng_map_init_q;
+  logic eng_map_init_d;
+  logic map_invalidate;
+  logic map_valid_q;
+  logic map_invalidate_q;
+  logic [COORD_W-1:0] map_line_q;
+  logic map_line_init_q;
   logic out_take;
   logic out_empty;
   logic pipe_empty;
@@ -452,7 +464,10 @@ module egb_frame_ctrl
   // outstanding when the fetch reads the first model frame after it unfenced
   assign drain_idle = pipe_empty && eng_fc_idle && out_fc_idle && fetch_fc_idle &&
       !frames_head_valid;
+  // An invalidating start also waits for the engine's pixel skid to drain, so that every
+  // pixel of the previous frame is issued with the map as it stood before the invalidation.
   assign start_ready = (!(start_drain || snap_next.invalidate) || pipe_empty) &&
+      (!snap_next.invalidate || eng_fc_skid_empty) &&
       (!start_drain || (drain_idle && drain_idle_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -654,15 +669,35 @@ module egb_frame_ctrl
   // Both lines are looked up, so that a ready only picks the answer.
   assign map_line_next[MAP_HEAD] = out_head.pix.line;
   assign map_line_next[MAP_HELD] = out_pix_q.line;
-  assign head_init_next = !out_head.pix.cut && (out_head.pix.init || map_init_next[MAP_HEAD]);
-  assign held_init_next = !out_pix_q.cut && (out_pix_q.init || map_init_next[MAP_HELD]);
-  assign eng_init_d = out_pop ? head_init_next : held_init_next;
+  assign map_line_next[MAP_REPORT] = wb_fc_line.line;
+  assign head_init_next = !out_head.pix.cut && map_init_next[MAP_HEAD];
+  assign held_init_next = !out_pix_q.cut && map_init_next[MAP_HELD];
+  assign eng_map_init_d = out_pop ? head_init_next : held_init_next;
+  assign map_invalidate = start_fire && snap_next.invalidate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_init_q <= 1'b0;
+      eng_map_init_q <= 1'b0;
     end else begin
-      eng_init_q <= eng_init_d;
+      eng_map_init_q <= eng_map_init_d;
+    end
+  end
+
+  // map changes toward the engine's skid, in the clock after the map takes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_valid_q <= 1'b0;
+      map_invalidate_q <= 1'b0;
+    end else begin
+      map_valid_q <= wb_fc_line_valid;
+      map_invalidate_q <= map_invalidate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_fc_line_valid) begin
+      map_line_q <= wb_fc_line.line;
+      map_line_init_q <= map_init_next[MAP_REPORT];
     end
   end
 
@@ -671,7 +706,7 @@ module egb_frame_ctrl
   ) u_line_map (
       .clk             (clk),
       .rst_n           (rst_n),
-      .invalidate      (start_fire && snap_next.invalidate),
+      .invalidate      (map_invalidate),
       .invalidate_seq  (seq_q),
       .frame_seq       (seq_q),
       .wb_fc_line_valid(wb_fc_line_valid),
@@ -697,13 +732,15 @@ module egb_frame_ctrl
       .denoise_gate_start(denoise_gate_start)
   );
 
-  always_comb begin
-    fc_eng_pix = out_pix_q;
-    fc_eng_pix.init = eng_init_q;
-  end
+  assign fc_eng_pix = out_pix_q;
+  assign fc_eng_map_init = eng_map_init_q;
+  assign fc_eng_map_valid = map_valid_q;
+  assign fc_eng_map_invalidate = map_invalidate_q;
+  assign fc_eng_map_line = map_line_q;
+  assign fc_eng_map_line_init = map_line_init_q;
 
   assign fc_out_valid = bypass_valid_q;
-  assign fc_out_pix   = out_pix_q;
+  assign fc_out_pix = out_pix_q;
 
   // frame done
   egb_fifo #(

@@ -20,6 +20,7 @@ module egb_engine_chk
     input logic                                               fc_skid_valid,
     input logic                                               fc_skid_take,
     input egb_pix_t                                           fc_skid_pix,
+    input egb_pix_t                                           fc_skid_entry,
     input logic              [             1:0]               fc_skid_count,
     input logic                                               fetch_skid_valid,
     input logic                                               fetch_skid_take,
@@ -215,13 +216,13 @@ module egb_engine_chk
   // input skids
   localparam int unsigned SKID_DEPTH = 2;
 
-  egb_pix_t fc_skid_pix_prev_q;
+  egb_pix_t fc_skid_entry_prev_q;
   egb_fetch_rec_t fetch_skid_rec_prev_q;
   logic fetch_push_prev_q;
 
   always_ff @(posedge clk) begin
     fetch_push_prev_q <= fetch_eng_valid && fetch_eng_ready;
-    fc_skid_pix_prev_q <= fc_skid_pix;
+    fc_skid_entry_prev_q <= fc_skid_entry;
     fetch_skid_rec_prev_q <= fetch_skid_rec;
   end
 
@@ -234,8 +235,9 @@ module egb_engine_chk
       && (fetch_eng_ready == (fetch_skid_count != 2'(SKID_DEPTH))))
   else $error("input ready not taken from the skid count");
 
+  // the map bit of the head follows the line map, the entry itself holds
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_skid_valid && !fc_skid_take |=> fc_skid_valid && (fc_skid_pix == fc_skid_pix_prev_q))
+      fc_skid_valid && !fc_skid_take |=> fc_skid_valid && (fc_skid_entry == fc_skid_entry_prev_q))
   else $error("pixel skid head changed before it was issued");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -289,18 +291,9 @@ module egb_engine_chk
       fc_skid_valid && !fc_skid_pix.cut |-> (fc_skid_pix.x[0] == hold_valid_q))
   else $error("pixel out of pair order from the frame controller");
 
-  // the line map is read as the pixel leaves the frame controller, so init alone may change
-  // while it waits
-  egb_pix_t fc_pix_stable;
-
-  always_comb begin
-    fc_pix_stable = fc_eng_pix;
-    fc_pix_stable.init = 1'b0;
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_eng_valid && !fc_eng_ready |=> fc_eng_valid && $stable(
-      fc_pix_stable
+      fc_eng_pix
   ))
   else $error("frame controller beat changed before it was taken");
 

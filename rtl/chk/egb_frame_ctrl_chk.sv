@@ -23,6 +23,7 @@ module egb_frame_ctrl_chk
     input logic                          fc_eng_valid,
     input logic                          fc_eng_ready,
     input egb_pix_t                      fc_eng_pix,
+    input logic                          fc_eng_map_init,
     input logic                          eng_valid_q,
     input logic                          bypass_valid_q,
     input logic                          gate_fc_ready,
@@ -60,11 +61,9 @@ module egb_frame_ctrl_chk
   logic [2:0] frames_queued_q;
   logic [3:0] model_open_q;
 
-  // the line map bit is refreshed while a beat waits in the output register, so
-  // init alone may change while it waits for the engine
+  // the map bit travels beside the beat, so the whole beat holds while it waits
   always_comb begin
     eng_pix_stable = fc_eng_pix;
-    eng_pix_stable.init = 1'b0;
   end
 
   // input side
@@ -209,7 +208,7 @@ module egb_frame_ctrl_chk
   else $error("engine handshake not passed through the snapshot hold");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_valid_q |-> fc_eng_pix.init == (!out_pix_q.cut && (out_pix_q.init || map_init)))
-  else $error("registered init differs from the line map as it stands");
+      eng_valid_q |-> fc_eng_map_init == (!out_pix_q.cut && map_init))
+  else $error("registered map bit differs from the line map as it stands");
 
 endmodule
