@@ -17,6 +17,7 @@ module line_map_pair
     input logic                             out_fc_idle,
     input logic                             eng_fc_idle,
     input logic                             eng_fc_sof,
+    input logic                             eng_fc_skid_empty,
     input logic                             out_fc_eof,
     input logic                             stats_gate_start,
     input logic                             denoise_gate_start,
@@ -27,7 +28,7 @@ module line_map_pair
   logic started_q = 1'b0;
   logic fc_eng_valid;
   logic mutant_init;
-  logic [1:0] mutant_next_init;
+  logic [2:0] mutant_next_init;
   logic invalidated_q;
   logic [COORD_W-1:0] line_q;
   logic line_in_map;
@@ -40,46 +41,54 @@ module line_map_pair
   assign rst_n = started_q && !reset_request;
 
   egb_frame_ctrl u_design (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_axis_video_tvalid(s_axis_video_tvalid),
-      .s_axis_video_tready(),
-      .s_axis_video_tdata (s_axis_video_tdata),
-      .s_axis_video_tuser (s_axis_video_tuser),
-      .s_axis_video_tlast (s_axis_video_tlast),
-      .fc_regs_commit     (),
-      .regs_cfg           (regs_cfg),
-      .fc_snap            (),
-      .fc_eng_valid       (fc_eng_valid),
-      .fc_eng_ready       (fc_eng_ready),
-      .fc_eng_pix         (),
-      .fc_fetch_start     (),
-      .fc_fetch_snap      (),
-      .fc_fetch_prev_cut  (),
-      .fetch_fc_idle      (fetch_fc_idle),
-      .wb_fc_line_valid   (wb_fc_line_valid),
-      .wb_fc_line         (wb_fc_line),
-      .wb_fc_closed       (wb_fc_closed),
-      .fc_out_valid       (),
-      .fc_out_ready       (fc_out_ready),
-      .fc_out_pix         (),
-      .out_fc_idle        (out_fc_idle),
-      .eng_fc_idle        (eng_fc_idle),
-      .eng_fc_sof         (eng_fc_sof),
-      .out_fc_eof         (out_fc_eof),
-      .stats_gate_start   (stats_gate_start),
-      .denoise_gate_start (denoise_gate_start),
-      .fc_regs_overflow   (),
-      .fc_regs_short_line (),
-      .fc_regs_long_line  (),
-      .fc_regs_extra_line (),
-      .fc_regs_cut_frame  (),
-      .fc_regs_frame_start(),
-      .fc_regs_frame_done ()
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axis_video_tvalid  (s_axis_video_tvalid),
+      .s_axis_video_tready  (),
+      .s_axis_video_tdata   (s_axis_video_tdata),
+      .s_axis_video_tuser   (s_axis_video_tuser),
+      .s_axis_video_tlast   (s_axis_video_tlast),
+      .fc_regs_commit       (),
+      .regs_cfg             (regs_cfg),
+      .fc_snap              (),
+      .fc_eng_valid         (fc_eng_valid),
+      .fc_eng_ready         (fc_eng_ready),
+      .fc_eng_pix           (),
+      .fc_eng_map_init      (),
+      .fc_eng_map_valid     (),
+      .fc_eng_map_invalidate(),
+      .fc_eng_map_line      (),
+      .fc_eng_map_line_init (),
+      .eng_fc_skid_empty    (eng_fc_skid_empty),
+      .fc_fetch_start       (),
+      .fc_fetch_snap        (),
+      .fc_fetch_prev_cut    (),
+      .fetch_fc_idle        (fetch_fc_idle),
+      .wb_fc_line_valid     (wb_fc_line_valid),
+      .wb_fc_line           (wb_fc_line),
+      .wb_fc_closed         (wb_fc_closed),
+      .fc_out_valid         (),
+      .fc_out_ready         (fc_out_ready),
+      .fc_out_pix           (),
+      .out_fc_idle          (out_fc_idle),
+      .eng_fc_idle          (eng_fc_idle),
+      .eng_fc_sof           (eng_fc_sof),
+      .out_fc_eof           (out_fc_eof),
+      .stats_gate_start     (stats_gate_start),
+      .denoise_gate_start   (denoise_gate_start),
+      .fc_regs_overflow     (),
+      .fc_regs_short_line   (),
+      .fc_regs_long_line    (),
+      .fc_regs_extra_line   (),
+      .fc_regs_cut_frame    (),
+      .fc_regs_frame_start  (),
+      .fc_regs_frame_done   ()
   );
 
   // the faulty map sees exactly the inputs of the design's own map
-  egb_line_map_mutant u_mutant (
+  egb_line_map_mutant #(
+      .LOOKUPS(3)
+  ) u_mutant (
       .clk             (clk),
       .rst_n           (rst_n),
       .invalidate      (u_design.u_line_map.invalidate),
@@ -189,7 +198,9 @@ module line_map_pair
           (((u_design.u_line_map.lookup_next_line[0] != line_q) ||
           (mutant_next_init[0] == u_design.u_line_map.lookup_next_init[0])) &&
           ((u_design.u_line_map.lookup_next_line[1] != line_q) ||
-          (mutant_next_init[1] == u_design.u_line_map.lookup_next_init[1]))));
+          (mutant_next_init[1] == u_design.u_line_map.lookup_next_init[1])) &&
+          ((u_design.u_line_map.lookup_next_line[2] != line_q) ||
+          (mutant_next_init[2] == u_design.u_line_map.lookup_next_init[2]))));
 
       // strengthening for the induction
       bits_equal :
