@@ -19,8 +19,14 @@ module egb_top_chk
     input logic out_idle,
     input logic denoise_idle,
     input logic eng_fc_idle,
-    input logic fc_regs_frame_done
+    input logic fc_regs_frame_done,
+    input logic eng_issue_pixel,
+    input logic [COORD_W-1:0] eng_issue_line,
+    input logic eng_issue_map_init,
+    input logic [MAX_HEIGHT-1:0] map_bits
 );
+
+  localparam int unsigned LINE_SPAN = 2 ** COORD_W;
 
   logic [FRAME_SEQ_W-1:0] started_q;
   logic [FRAME_SEQ_W-1:0] done_q;
@@ -84,6 +90,17 @@ module egb_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) model_after_bypass |-> started_q == done_q)
   else $error("model frame after a bypass run started before every earlier frame was done");
 
+  // map bit of every pixel issued from the engine's skid, lines past the map read as set
+  logic [LINE_SPAN-1:0] map_span;
+  logic issue_map_bit;
+
+  assign map_span = {{(LINE_SPAN - MAX_HEIGHT) {1'b1}}, map_bits};
+  assign issue_map_bit = map_span[eng_issue_line];
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_issue_pixel |-> eng_issue_map_init == issue_map_bit)
+  else $error("pixel issued with a map bit other than its line's");
+
   // bypass frames reach only the output stage and model frames only the blender
   assert property (@(posedge clk) disable iff (!rst_n) out_idle || denoise_idle)
   else $error("output stage and blender hold beats at once");
@@ -108,5 +125,9 @@ bind egb_top egb_top_chk u_top_chk (
     .out_idle           (out_idle),
     .denoise_idle       (denoise_idle),
     .eng_fc_idle        (eng_fc_idle),
-    .fc_regs_frame_done (fc_regs_frame_done)
+    .fc_regs_frame_done (fc_regs_frame_done),
+    .eng_issue_pixel    (u_engine.fc_skid_take && !u_engine.fc_skid_entry.cut),
+    .eng_issue_line     (u_engine.fc_skid_entry.line),
+    .eng_issue_map_init (u_engine.fc_skid_map_init),
+    .map_bits           (u_frame_ctrl.u_line_map.map_q)
 );
