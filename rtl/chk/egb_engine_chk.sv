@@ -19,7 +19,6 @@ module egb_engine_chk
     input logic                                               fetch_eng_ready,
     input logic                                               fc_skid_valid,
     input logic                                               fc_skid_take,
-    input egb_pix_t                                           fc_skid_pix,
     input egb_pix_t                                           fc_skid_entry,
     input logic              [             1:0]               fc_skid_count,
     input logic                                               fetch_skid_valid,
@@ -251,7 +250,7 @@ module egb_engine_chk
   else $error("record of a cut frame left in the skid");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_skid_drop |-> !(fc_skid_valid && fc_skid_take && !fc_skid_pix.cut))
+      fetch_skid_drop |-> !(fc_skid_valid && fc_skid_take && !fc_skid_entry.cut))
   else $error("pixel issued while the records of a cut frame are dropped");
 
   // the controller commits the next frame on this pulse
@@ -264,11 +263,11 @@ module egb_engine_chk
   // issue rules
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_skid_valid && fetch_skid_take && !fetch_skid_drop |-> fc_skid_valid && fc_skid_take
-      && !fc_skid_pix.cut && !fc_skid_pix.x[0])
+      && !fc_skid_entry.cut && !fc_skid_entry.x[0])
   else $error("record popped without its even pixel");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_skid_valid && fc_skid_take && fc_skid_pix.sof |-> trk_eng_ready)
+      fc_skid_valid && fc_skid_take && fc_skid_entry.sof |-> trk_eng_ready)
   else $error("frame issued while the tracker is busy");
 
   // frame constants are written one cycle after the first pixel of their frame is issued
@@ -288,7 +287,7 @@ module egb_engine_chk
 
   // the frame controller delivers pixels in pairs
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_skid_valid && !fc_skid_pix.cut |-> (fc_skid_pix.x[0] == hold_valid_q))
+      fc_skid_valid && !fc_skid_entry.cut |-> (fc_skid_entry.x[0] == hold_valid_q))
   else $error("pixel out of pair order from the frame controller");
 
   assert property (@(posedge clk) disable iff (!rst_n)
