@@ -180,8 +180,32 @@ the paths between units.
        holds the snapshots by parity. ``fc_eng_valid`` and ``fc_eng_pix``
        leave the controller's output register, ``fc_eng_valid`` through the
        snapshot hold, and ``fc_eng_ready`` is the engine's skid not being
-       full. The line map bit in ``init`` is the map as it stands when the
-       beat leaves the controller. ``eng_fc_sof`` pulses from a flop in the
+       full. ``init`` in ``fc_eng_pix`` holds the zone reset alone. The line
+       map bit travels beside it in ``fc_eng_map_init``, which the
+       controller keeps equal to the map while the beat waits in its output
+       register. The engine keeps the bit with each entry of its pixel skid
+       and ORs it into ``init`` at the issue, so a pixel sees the map as it
+       stands in its issue clock. Every map change leaves controller flops
+       in the clock after the map took it: ``fc_eng_map_valid`` with the
+       reported line (``fc_eng_map_line``) and its new bit
+       (``fc_eng_map_line_init``), or ``fc_eng_map_invalidate``, which sets
+       every bit. The engine writes a change into each skid entry of that
+       line at the end of that clock, and an entry pushed in that clock
+       takes the controller's bit, which already holds the change. The skid
+       thus lags the map by one clock, in which no pixel of the line can
+       issue. A pixel issues only with its record, and the record of line
+       ``L`` of frame n+1 is read only once the fence shows line ``L`` of
+       frame n done or frame n closed. The writeback raises ``lines_done``
+       past ``L`` in the clock after it reports ``L``, and shows ``closed``
+       only after its last report, while reports of earlier frames precede
+       frame n's first write response. The read, its R beat, the fetch
+       buffer and the record skid add several clocks before the issue.
+       Between the read of a record and the issue of its pixels the bit of
+       their line can change only by an invalidation, and a start that
+       invalidates waits for ``eng_fc_skid_empty`` (the pixel skid is
+       empty) as well as for the controller's own pipeline, so every pixel
+       of the previous frame is issued before the map is invalidated.
+       ``eng_fc_sof`` pulses from a flop in the
        clock after the engine issues a start of frame
    * - fetch to engine
      - ``fetch_eng_valid``, ``fetch_eng_ready`` and ``fetch_eng_rec``

@@ -290,9 +290,11 @@ it.
        while it waits, which the engine's checker took for a broken
        handshake.
      - low
-     - The specification states that the map is read as the engine takes
-       the pixel, so ``init`` alone may change while a pixel waits. Both
-       checkers exempt it.
+     - The specification states that the map is read as the engine issues
+       the pixel. The map bit now travels beside the pixel and is updated in
+       the engine's skid, so the beat itself holds while it waits, and the
+       top-level checker compares the bit of every issued pixel with the
+       map.
      - ``make test-top``: ``top_cut_invalidate``
    * - N15
      - Any bypass run of 128 to 255 frames modulo 256, not only a run one

@@ -284,7 +284,7 @@ model frame, and bypass frames never pass a zone.
 
 A pixel is initialized (``init``) when its line's bit is set in the line
 initialization map, or when a zone that holds it has a reset pending for the
-frame. The map is read in the cycle in which the engine takes the pixel, so
+frame. The map is read in the cycle in which the engine issues the pixel, so
 ``init`` of a pixel that waits at the engine's input can change while it
 waits. Every other field of the pixel is stable once it is offered.
 
