@@ -493,7 +493,7 @@ Layout
 
 The block is laid out unit by unit. ``MAX_WIDTH`` shrinks only the line
 buffers of the fetch, the shadow classifier, the morphology and the
-statistics, and the engine alone has 63,478 cells (``make pnr``), so a block
+statistics, and the engine alone has 63,610 cells (``make pnr``), so a block
 of reduced size would stay far above 40,000 cells. The engine, the denoise
 blender and the frame controller are above 40,000 cells and are laid out
 whole.
@@ -685,9 +685,9 @@ snapshot hold was laid out as a unit of its own with one hold buffer.
    "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
    BC", "Hold BC", "Hold buffers", "Hold buffers before", "Unrouted nets",
    "Router violations", "Equivalence"
-   "mixture engine", "63,478", "1", "238.5", "48.8", "485.9", "7.3", "3,246", "14,200", "0", "0", "proved"
+   "mixture engine", "63,610", "3", "309.4", "54.3", "474.3", "6.5", "3,013", "14,200", "0", "0", "proved"
    "denoise blender", "45,153", "15", "227.7", "41.2", "514.0", "14.3", "182", "15,037", "0", "0", "proved"
-   "frame controller", "43,102", "2", "176.4", "53.2", "479.1", "5.7", "2,108", "10,891", "0", "0", "proved"
+   "frame controller", "44,850", "3", "163.9", "51.3", "486.8", "4.8", "932", "10,891", "0", "0", "proved"
    "statistics", "31,804", "166", "423.7", "33.4", "485.3", "17.2", "587", "6,476", "0", "0", "proved"
    "statistics fork", "28,893", "367", "558.8", "39.7", "697.8", "9.2", "56", "865", "0", "0", "proved"
    "illumination tracker", "28,436", "62", "510.6", "45.4", "670.4", "12.8", "34", "684", "0", "0", "proved"
@@ -696,7 +696,7 @@ snapshot hold was laid out as a unit of its own with one hold buffer.
    "mask morphology", "17,936", "76", "297.7", "26.8", "476.1", "14.7", "1,394", "1,694", "0", "0", "proved"
    "register file", "11,840", "233", "541.6", "58.5", "695.0", "6.1", "172", "2,884", "0", "0", "proved"
    "shadow classifier", "8,474", "54", "373.5", "65.5", "455.6", "11.3", "57", "555", "0", "0", "proved"
-   "output stage", "420", "47", "214.2", "44.6", "309.7", "13.0", "6", "14", "0", "0", "proved"
+   "output stage", "684", "129", "342.1", "44.2", "425.4", "20.1", "1", "14", "0", "0", "proved"
    "mask fork", "280", "162", "306.9", "36.2", "406.7", "17.1", "0", "1", "0", "0", "proved"
    "reset synchronizer", "5", "669", "700.8", "33.1", "785.9", "8.6", "0", "1", "0", "0", "proved"
 
