@@ -14,6 +14,10 @@ FORMAL_READ_TARGETS := $(addprefix formal-,$(FORMAL_READ_RUNS))
 FORMAL_WRITE_RUNS := model_dma_write.write
 FORMAL_WRITE_TARGETS := $(addprefix formal-,$(FORMAL_WRITE_RUNS))
 
+# the writeback's line fence alone, without a bound, and its reachability
+FORMAL_FENCE_RUNS := wb_fence.lemma wb_fence.cover
+FORMAL_FENCE_TARGETS := $(addprefix formal-,$(FORMAL_FENCE_RUNS))
+
 # proofs too long for CI, run by formal-long
 MODEL_DMA_DEEP := read_in_order read_once read_before_take read_after_cut write_in_order write_once \
   read_after_write write_after_read closed_after_writes frames_in_order buffer_two_frames \
@@ -26,14 +30,15 @@ FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) \
-  $(FORMAL_WRITE_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_KNOWN_TARGETS)
+  $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_KNOWN_TARGETS)
 
 # the known failures each spend their whole time limit, so they run apart from the CI set
-formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS)
+formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS)
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
-$(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) \
+  $(FORMAL_LONG_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
 	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
