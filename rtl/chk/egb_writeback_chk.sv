@@ -185,6 +185,7 @@ module egb_writeback_chk
   logic [MODEL_ADDR_W-1:0] ref_base_q[RING];
   logic [FRAME_SEQ_W-1:0] ref_seq_q[RING];
   int unsigned ref_pairs_q[RING];
+  int unsigned ref_lines_q[RING];
   int unsigned ref_recs_q[RING];
   logic [RING-1:0] ref_ended_q;
   int unsigned intake_id_q;
@@ -263,6 +264,7 @@ module egb_writeback_chk
       };
       ref_seq_q[SLOT_W'(intake_id_q)] <= eng_snap[eng_wb_rec.parity].seq;
       ref_pairs_q[SLOT_W'(intake_id_q)] <= int'(eng_snap[eng_wb_rec.parity].cfg.width[COORD_W-1:1]);
+      ref_lines_q[SLOT_W'(intake_id_q)] <= int'(eng_snap[eng_wb_rec.parity].cfg.height);
       ref_recs_q[SLOT_W'(intake_id_q)] <= 1;
     end else if (in_rec) begin
       ref_recs_q[intake_slot] <= ref_recs_q[intake_slot] + 1;
@@ -397,6 +399,48 @@ module egb_writeback_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fence_valid_q |-> wb_fetch_fence.open == !wb_fetch_fence.closed)
   else $error("fence open flag not the inverse of closed");
+
+  // fence steps, checked against the clock before
+  logic fence_last_valid_q;
+  egb_fence_t fence_last_q;
+  logic fence_frame_last_q;
+  int unsigned fence_id_last_q;
+  logic b_fire_last_q;
+  logic fence_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_last_valid_q <= 1'b0;
+    end else begin
+      fence_last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fence_last_q <= wb_fetch_fence;
+    fence_frame_last_q <= fence_valid_q;
+    fence_id_last_q <= fence_id_q;
+    b_fire_last_q <= b_fire;
+  end
+
+  assign fence_move = fence_last_valid_q && fence_last_q.closed && !wb_fetch_fence.closed;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_move |-> b_fire_last_q && (wb_fetch_fence.lines_done == '0) &&
+      (!fence_frame_last_q || (fence_id_q == fence_id_last_q + 1)))
+  else $error("fence moved other than to the next frame at its first response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_last_valid_q && !fence_move |-> (wb_fetch_fence.seq == fence_last_q.seq) &&
+      (fence_id_q == fence_id_last_q) && (!fence_last_q.closed || (wb_fetch_fence.closed &&
+      (wb_fetch_fence.lines_done == fence_last_q.lines_done))) &&
+      ((wb_fetch_fence.lines_done == fence_last_q.lines_done) ||
+      (wb_fetch_fence.lines_done == fence_last_q.lines_done + 1'b1)))
+  else $error("fence changed its frame, reopened or counted back between responses");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_valid_q |-> int'(wb_fetch_fence.lines_done) <= ref_lines_q[fence_slot])
+  else $error("fence counts more lines than its frame holds");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_fc_line_valid |-> fence_valid_q && (wb_fc_line.seq == ref_seq_q[fence_slot]) &&
