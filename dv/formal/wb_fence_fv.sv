@@ -384,6 +384,9 @@ module wb_fence_fv
           (fence.lines_done == '0)));
       fence_lines : assert (!u_writeback.fence_valid_q ? (fence.lines_done == '0) :
           (fence.lines_done <= lines_of_q[gid_fence_q]));
+      fence_intake : assert ((GID_W'(gid_in_q - gid_fence_q) <= GID_W'(OPEN_MAX)) &&
+          (!in_frame_q || (gid_fence_q != gid_in_q) || (!fence.closed &&
+          (fence.lines_done <= y_q))));
       fence_watched : assert (!watch_q || ((watch_ahead != '0) && (watch_ahead <= GID_W'(OPEN_MAX)))
           || ((watch_ahead == '0) && !fence.closed && (fence.lines_done <= watch_line_q)));
     end
