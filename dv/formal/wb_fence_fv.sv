@@ -344,6 +344,7 @@ module wb_fence_fv
   logic prev_q;
   egb_fence_t fence_prev_q;
   logic b_fire_prev_q;
+  logic closed_pulse_prev_q;
   logic [GID_W-1:0] gid_fence_prev_q;
   logic fence_move;
 
@@ -358,6 +359,7 @@ module wb_fence_fv
   always_ff @(posedge clk) begin
     fence_prev_q <= fence;
     b_fire_prev_q <= b_fire;
+    closed_pulse_prev_q <= closed_pulse;
     gid_fence_prev_q <= gid_fence_q;
   end
 
@@ -380,6 +382,8 @@ module wb_fence_fv
           ((fence.lines_done == fence_prev_q.lines_done) ||
           (fence.lines_done == fence_prev_q.lines_done + 1'b1)) &&
           (!fence_prev_q.closed || (fence.lines_done == fence_prev_q.lines_done))));
+      fence_close_pulse : assert ((!closed_pulse || !fence.closed) && (!prev_q ||
+          (closed_pulse_prev_q == (fence.closed && !fence_prev_q.closed))));
       fence_reset : assert (prev_q || ((fence.seq == '0) && fence.closed &&
           (fence.lines_done == '0)));
       fence_lines : assert (!u_writeback.fence_valid_q ? (fence.lines_done == '0) :
