@@ -1,0 +1,37 @@
+# read_after_write of the small model from the two fence lemmas, each assumed here
+[tasks]
+prove
+
+[options]
+mode prove
+depth 2
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D WRITE_INV egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv model_dma_read_inv.sv fetch_fence_lemma.sv model_dma_joint_fv.sv --top model_dma_joint_fv -G FETCH_BURST_BEATS=2 -G MAX_WIDTH=16 -G FRAME_MIN_WIDTH=8 -G FRAME_MAX_WIDTH=10 -G MAX_LINES=2 -G BASE_W=13 -G WB_CREDITS=4 -G WB_BUF_WORDS=8 -G WB_WRITES_MAX=2 -G WB_AWQ_DEPTH=4
+prep -flatten -top model_dma_joint_fv
+# the helpers and properties proved by the read and write tasks are assumed
+chformal -assert -remove */u_read.u_dma.write_after_read */u_read.u_dma.buffer_two_frames
+chformal -assert2assume */u_read.* */u_read.u_dma.read_after_write %d
+memory_map
+opt -fast
+bmuxmap
+splitcells
+opt_clean
+opt_dff
+opt_clean
+
+[files]
+rtl/egb_pkg.sv
+rtl/egb_fifo.sv
+rtl/egb_ram_1p.sv
+rtl/egb_fetch.sv
+rtl/egb_writeback.sv
+dv/formal/model_dma_fv.sv
+dv/formal/model_dma_read_inv.sv
+dv/formal/model_dma_write_inv.sv
+dv/formal/fetch_fence_lemma.sv
+dv/formal/model_dma_joint_fv.sv
