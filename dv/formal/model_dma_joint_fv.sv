@@ -214,6 +214,59 @@ module model_dma_joint_fv
     end
   end
 
+  // every frame from that of the next write burst on that has read the watched beat and not yet
+  // written it owes the beat
+  localparam int unsigned BEAT_ADDR_W = MODEL_ADDR_W - 6;
+  logic writers_ok;
+
+  always_comb begin
+    logic [ID_W-1:0] id;
+    logic [BEAT_ADDR_W-1:0] base;
+    logic [BEAT_ADDR_W-1:0] beat;
+    logic [7:0] recs;
+    logic live;
+    logic pending;
+    logic taken;
+    writers_ok = 1'b1;
+    for (int age = 0; age < FRAMES; age++) begin
+      id = u_read.u_dma.aw_id + ID_W'(age);
+      base = u_read.u_dma.frame_base_q[slot(id)][MODEL_ADDR_W-1:6];
+      beat = u_read.u_dma.watch_q - base;
+      recs = u_read.u_dma.frame_cut_q[slot(id)] ?
+          (u_read.u_dma.frame_final_q[slot(id)] - 8'(u_read.u_dma.frame_half_q[slot(id)])) :
+          u_read.u_dma.frame_total_q[slot(id)];
+      live = (ID_W'(u_read.u_dma.start_id_q - id) != '0) &&
+          (ID_W'(u_read.u_dma.start_id_q - id) <= u_read.u_dma.aw_age) &&
+          (u_read.u_dma.aw_age != '0) && (u_read.u_dma.aw_age <= ID_W'(FRAMES));
+      pending = (u_read.u_dma.watch_q >= base) && (beat < BEAT_ADDR_W'((recs + 1'b1) >> 1)) &&
+          ((age != 0) || (beat >= BEAT_ADDR_W'(u_read.u_dma.aw_next)));
+      taken = (ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.read_id_q) <
+          ID_W'(u_read.u_dma.start_id_q - id)) || ((u_read.u_dma.read_id_q == id) &&
+          (beat < BEAT_ADDR_W'(u_read.u_dma.read_next_q)));
+      if (live && pending && taken) begin
+        writers_ok = writers_ok && u_read.u_dma.owed_q && (owed_id == id) &&
+            !u_read.u_dma.owed_aw_q;
+      end
+    end
+  end
+
+  // the debt lies inside the records that its frame passes on
+  logic owed_inside;
+  logic owed_in_frame;
+
+  always_comb begin
+    logic [BEAT_ADDR_W-1:0] base;
+    logic [7:0] recs;
+    base = u_read.u_dma.frame_base_q[slot(owed_id)][MODEL_ADDR_W-1:6];
+    recs = u_read.u_dma.frame_cut_q[slot(owed_id)] ?
+        (u_read.u_dma.frame_final_q[slot(owed_id)] - 8'(u_read.u_dma.frame_half_q[slot(owed_id)])) :
+        u_read.u_dma.frame_total_q[slot(owed_id)];
+    owed_inside = (u_read.u_dma.watch_q >= base) &&
+        ((u_read.u_dma.watch_q - base) < BEAT_ADDR_W'((recs + 1'b1) >> 1));
+    owed_in_frame = (u_read.u_dma.watch_q >= base) && ((u_read.u_dma.watch_q - base) <
+        BEAT_ADDR_W'((u_read.u_dma.frame_total_q[slot(owed_id)] + 1'b1) >> 1));
+  end
+
   function automatic logic same_geometry(logic [ID_W-1:0] id, logic [ID_W-1:0] other);
     return (u_read.u_dma.frame_base_q[slot(id)] == u_read.u_dma.frame_base_q[slot(other)]) &&
         (u_read.u_dma.frame_pairs_q[slot(id)] == u_read.u_dma.frame_pairs_q[slot(other)]) &&
@@ -272,6 +325,27 @@ module model_dma_joint_fv
           ((fence_id == before_id) && fence.closed)) &&
           ((u_fetch_lemma.shown_lines_q == '0) || (fence_id == fetch_id) ||
           ((fence_id == before_id) && (fence.lines_done >= u_fetch_lemma.shown_lines_q)))));
+      joint_writer : assert (writers_ok);
+      joint_owed_inside : assert (!u_read.u_dma.owed_q || (owed_in_frame && (owed_inside ||
+          (ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.send_id_q) >=
+          ID_W'(u_read.u_dma.start_id_q - owed_id)))));
+      joint_read_start : assert ((u_read.u_dma.read_next_q != '0) || ((u_read.u_dma.read_id_q == '1) &&
+          (u_read.u_dma.take_id_q == '0) && (u_read.u_dma.take_count_q == '0) &&
+          (u_read.u_dma.write_id_q == '0) && (u_read.u_dma.write_next_q == '0)));
+      joint_read_base : assert ((u_read.u_dma.read_next_q == '0) ||
+          (u_read.u_dma.read_base_q == u_read.u_dma.frame_base_q[slot(u_read.u_dma.read_id_q)]));
+      joint_read_covers : assert ((u_read.u_dma.read_next_q == '0) ||
+          ((u_read.u_dma.read_id_q != u_read.u_dma.take_id_q) ?
+          ((ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.take_id_q) >=
+          ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.read_id_q)) ||
+          ({u_read.u_dma.read_next_q, 1'b0} >= 9'(u_read.u_dma.frame_cut_q[slot(u_read.u_dma.read_id_q)] ?
+          u_read.u_dma.frame_final_q[slot(u_read.u_dma.read_id_q)] :
+          u_read.u_dma.frame_total_q[slot(u_read.u_dma.read_id_q)]))) :
+          ({u_read.u_dma.read_next_q, 1'b0} >= 9'(u_read.u_dma.take_count_q))));
+      joint_owed_sent : assert (!u_read.u_dma.owed_q || (u_read.u_dma.owed_aw_q ==
+          ((ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.write_id_q) <
+          ID_W'(u_read.u_dma.start_id_q - owed_id)) || ((u_read.u_dma.write_id_q == owed_id) &&
+          (u_read.u_dma.write_watch_q != '0)))));
       joint_owed : assert (!u_read.u_dma.owed_q || ((ID_W'(fetch_id - owed_id) <= span_q) &&
           (ID_W'(fetch_id - owed_id) < ID_W'(FRAMES)) &&
           (ID_W'(u_read.u_dma.read_id_q - owed_id) <= ID_W'(fetch_id - owed_id)) &&
