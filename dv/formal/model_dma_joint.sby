@@ -1,17 +1,22 @@
-# read_after_write of the small model from the two fence lemmas, each assumed here
+# read_after_write and write_after_read of the small model from the two fence lemmas, each
+# assumed here; glue checks from reset that the lemmas as stated here hold of the joint model
 [tasks]
 prove
+glue
 
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+glue: mode bmc
+glue: depth 24
 timeout 300
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D WRITE_INV egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv model_dma_read_inv.sv fetch_fence_lemma.sv model_dma_joint_fv.sv --top model_dma_joint_fv -G FETCH_BURST_BEATS=2 -G MAX_WIDTH=16 -G FRAME_MIN_WIDTH=8 -G FRAME_MAX_WIDTH=10 -G MAX_LINES=2 -G BASE_W=13 -G WB_CREDITS=4 -G WB_BUF_WORDS=8 -G WB_WRITES_MAX=2 -G WB_AWQ_DEPTH=4
+prove: read_slang -D WRITE_INV egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv model_dma_read_inv.sv fetch_fence_lemma.sv model_dma_joint_fv.sv --top model_dma_joint_fv -G FETCH_BURST_BEATS=2 -G MAX_WIDTH=16 -G FRAME_MIN_WIDTH=8 -G FRAME_MAX_WIDTH=10 -G MAX_LINES=2 -G BASE_W=13 -G WB_CREDITS=4 -G WB_BUF_WORDS=8 -G WB_WRITES_MAX=2 -G WB_AWQ_DEPTH=4
+glue: read_slang -D WRITE_INV -D GLUE_CHECK egb_pkg.sv egb_fifo.sv egb_ram_1p.sv egb_fetch.sv egb_writeback.sv model_dma_fv.sv model_dma_read_inv.sv fetch_fence_lemma.sv model_dma_joint_fv.sv --top model_dma_joint_fv -G FETCH_BURST_BEATS=2 -G MAX_WIDTH=16 -G FRAME_MIN_WIDTH=8 -G FRAME_MAX_WIDTH=10 -G MAX_LINES=2 -G BASE_W=13 -G WB_CREDITS=4 -G WB_BUF_WORDS=8 -G WB_WRITES_MAX=2 -G WB_AWQ_DEPTH=4
 prep -flatten -top model_dma_joint_fv
 # the helpers and properties proved by the read and write tasks are assumed
 chformal -assert -remove */u_read.u_dma.buffer_two_frames

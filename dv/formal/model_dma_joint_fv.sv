@@ -1,3 +1,9 @@
+`ifdef GLUE_CHECK
+`define LEMMA assert
+`else
+`define LEMMA assume
+`endif
+
 module model_dma_joint_fv
   import egb_pkg::*;
 #(
@@ -37,6 +43,12 @@ module model_dma_joint_fv
     input logic [             1:0] bresp
 );
 
+`ifdef GLUE_CHECK
+  localparam bit LEMMA_ASSUMED = 1'b0;
+`else
+  localparam bit LEMMA_ASSUMED = 1'b1;
+`endif
+
   localparam int unsigned ID_W = 3;
   localparam int unsigned FRAMES = 4;
   localparam int unsigned REC_CNT_W = 16;
@@ -69,7 +81,7 @@ module model_dma_joint_fv
 
   // the fetch's lemma, proved by its own task
   fetch_fence_lemma #(
-      .ASSUME   (1'b1),
+      .ASSUME   (LEMMA_ASSUMED),
       .MAX_LINES(MAX_LINES),
       .REC_CNT_W(REC_CNT_W)
   ) u_fetch_lemma (
@@ -147,32 +159,32 @@ module model_dma_joint_fv
   always_comb begin
     if (rst_n) begin
       if (!last_valid_q) begin
-        assume ((fence.seq == '0) && fence.closed && (fence.lines_done == '0));
+        `LEMMA ((fence.seq == '0) && fence.closed && (fence.lines_done == '0));
       end else if (move) begin
-        assume ((fence.lines_done == '0) &&
+        `LEMMA ((fence.lines_done == '0) &&
             (fence.seq == u_read.u_dma.frame_seq_q[slot(fence_id)]));
       end else begin
-        assume ((fence.seq == fence_last_q.seq) &&
+        `LEMMA ((fence.seq == fence_last_q.seq) &&
             (!fence_last_q.closed || (fence.closed &&
             (fence.lines_done == fence_last_q.lines_done))) &&
             ((fence.lines_done == fence_last_q.lines_done) ||
             (fence.lines_done == fence_last_q.lines_done + 1'b1)));
       end
-      assume (fence.open == !fence.closed);
-      assume (!u_read.u_dma.closed_pulse || !fence.closed);
+      `LEMMA (fence.open == !fence.closed);
+      `LEMMA (!u_read.u_dma.closed_pulse || !fence.closed);
       if (last_valid_q) begin
-        assume (closed_pulse_last_q == (fence.closed && !fence_last_q.closed));
+        `LEMMA (closed_pulse_last_q == (fence.closed && !fence_last_q.closed));
       end
       // the fence never shows a frame that has passed no record on, nor more lines than it has
       if (moved_q || move) begin
-        assume ((ID_W'(u_read.u_dma.start_id_q - fence_id) > ID_W'(FRAMES)) ||
+        `LEMMA ((ID_W'(u_read.u_dma.start_id_q - fence_id) > ID_W'(FRAMES)) ||
             (REC_CNT_W'(fence.lines_done) * REC_CNT_W'(u_read.u_dma.frame_pairs_q[slot(fence_id)]) <=
             REC_CNT_W'(u_read.u_dma.frame_total_q[slot(fence_id)])));
-        assume (ID_W'(u_read.u_dma.send_id_q - ID_W'(u_read.u_dma.send_count_q == '0) - fence_id) <=
+        `LEMMA (ID_W'(u_read.u_dma.send_id_q - ID_W'(u_read.u_dma.send_count_q == '0) - fence_id) <=
             ID_W'(FRAMES));
       end
       if (u_read.u_dma.owed_q) begin
-        assume ((ID_W'(owed_id - u_read.u_dma.close_id_q) <
+        `LEMMA ((ID_W'(owed_id - u_read.u_dma.close_id_q) <
             ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.close_id_q)) &&
             ((owed_ahead != '0) || (!fence.closed &&
             (REC_CNT_W'(fence.lines_done) <= owed_line))));

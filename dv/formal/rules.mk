@@ -18,10 +18,16 @@ FORMAL_WRITE_TARGETS := $(addprefix formal-,$(FORMAL_WRITE_RUNS))
 FORMAL_FENCE_RUNS := wb_fence.lemma wb_fence.cover
 FORMAL_FENCE_TARGETS := $(addprefix formal-,$(FORMAL_FENCE_RUNS))
 
-# proofs too long for CI, run by formal-long
-MODEL_DMA_DEEP := read_in_order read_once read_before_take read_after_cut write_in_order write_once \
-  read_after_write write_after_read closed_after_writes frames_in_order buffer_two_frames \
-  burst_queue_room
+# the joint properties from the two fence lemmas, which it assumes, and from the helpers of the
+# read and write tasks, so it runs only once those have passed
+FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.glue
+FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
+FORMAL_JOINT_LEMMAS := formal-wb_fence.lemma formal-fetch_fence.prove $(FORMAL_READ_TARGETS) \
+  $(FORMAL_WRITE_TARGETS)
+
+# proofs too long for CI, run by formal-long; the small model's other properties are proved
+# without a bound by the read, write and joint tasks
+MODEL_DMA_DEEP := buffer_two_frames
 FORMAL_LONG := model_dma.small_bmc $(addprefix model_dma_deep.,$(MODEL_DMA_DEEP))
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
@@ -30,15 +36,19 @@ FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) \
-  $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) $(FORMAL_LONG_TARGETS) $(FORMAL_KNOWN_TARGETS)
+  $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) $(FORMAL_JOINT_TARGETS) $(FORMAL_LONG_TARGETS) \
+  $(FORMAL_KNOWN_TARGETS)
 
 # the known failures each spend their whole time limit, so they run apart from the CI set
-formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS)
+formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) \
+  $(FORMAL_JOINT_TARGETS)
+
+$(FORMAL_JOINT_TARGETS): $(FORMAL_JOINT_LEMMAS)
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
 $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) \
-  $(FORMAL_LONG_TARGETS): formal-%:
+  $(FORMAL_JOINT_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	mkdir -p $(FORMAL_BUILD)
 	$(SBY) -f -d $(FORMAL_BUILD)/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
