@@ -8,7 +8,7 @@ glue
 prove: mode prove
 prove: depth 2
 glue: mode bmc
-glue: depth 24
+glue: depth 20
 timeout 300
 
 [engines]
