@@ -338,6 +338,13 @@ module model_dma_joint_fv
           ((u_fetch_lemma.shown_lines_q == '0) || (fence_id == fetch_id) ||
           ((fence_id == before_id) && (fence.lines_done >= u_fetch_lemma.shown_lines_q)))));
       joint_writer : assert (writers_ok);
+      joint_read_evidence : assert ((u_read.u_dma.read_id_q != fetch_id) ||
+          (u_read.u_dma.read_next_q == '0) || !u_fetch_lemma.frame_fenced_q ||
+          u_fetch_lemma.shown_ahead_q || u_fetch_lemma.shown_closed_q ||
+          (u_fetch_lemma.shown_lines_q != '0));
+      joint_read_fence : assert ((u_read.u_dma.read_next_q == '0) ||
+          (ID_W'(fetch_id - u_read.u_dma.read_id_q) >= span_q) ||
+          ((4)'(ID_W'(fetch_id - fence_id)) <= (4)'(ID_W'(fetch_id - u_read.u_dma.read_id_q)) + 1'b1));
       joint_owed_inside : assert (!u_read.u_dma.owed_q || (owed_in_frame && (owed_inside ||
           (ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.send_id_q) >=
           ID_W'(u_read.u_dma.start_id_q - owed_id)))));
