@@ -47,6 +47,7 @@ module egb_writeback_chk
     input logic                                  m_axi_model_bready,
     input egb_fence_t                            wb_fetch_fence,
     input logic                                  wb_fc_line_valid,
+    input logic                                  wb_fc_closed,
     input egb_line_done_t                        wb_fc_line
 );
 
@@ -437,6 +438,14 @@ module egb_writeback_chk
       ((wb_fetch_fence.lines_done == fence_last_q.lines_done) ||
       (wb_fetch_fence.lines_done == fence_last_q.lines_done + 1'b1)))
   else $error("fence changed its frame, reopened or counted back between responses");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fc_closed |-> !wb_fetch_fence.closed ##1 wb_fetch_fence.closed)
+  else $error("closure pulse while the fence was closed, or without closing it");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_last_valid_q && wb_fetch_fence.closed && !fence_last_q.closed |-> $past(wb_fc_closed))
+  else $error("fence closed without a closure pulse");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fence_valid_q |-> int'(wb_fetch_fence.lines_done) <= ref_lines_q[fence_slot])
