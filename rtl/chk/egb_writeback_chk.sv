@@ -462,7 +462,7 @@ module egb_writeback_chk
 
   // fields not checked here
   logic unused_fields;
-  assign unused_fields = ^{wb_fc_line.error, eng_wb_rec};
+  assign unused_fields = ^{wb_fc_line.error, eng_wb_rec, fence_last_q.open};
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
