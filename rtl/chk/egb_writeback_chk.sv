@@ -444,7 +444,9 @@ module egb_writeback_chk
   else $error("closure pulse while the fence was closed, or without closing it");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fence_last_valid_q && wb_fetch_fence.closed && !fence_last_q.closed |-> $past(wb_fc_closed))
+      fence_last_valid_q && wb_fetch_fence.closed && !fence_last_q.closed |-> $past(
+      wb_fc_closed
+  ))
   else $error("fence closed without a closure pulse");
 
   assert property (@(posedge clk) disable iff (!rst_n)
