@@ -1,6 +1,7 @@
 # read_after_write and write_after_read of the small model from the two fence lemmas, each
-# assumed here, and buffer_two_frames from those two and the W-side helpers; glue checks from
-# reset that the lemmas as stated here hold of the joint model
+# assumed here; glue checks from reset that the lemmas as stated here hold of the joint model;
+# buffer adds buffer_two_frames with the W-side helpers and has no target, because its
+# induction step is still undecided after 15 minutes
 [tasks]
 prove
 buffer
@@ -29,7 +30,7 @@ prove: chformal -assert -remove */u_read.u_dma.buffer_two_frames
 glue: chformal -assert -remove */u_read.u_dma.buffer_two_frames
 prove: chformal -assert2assume */u_read.* */u_read.u_dma.read_after_write */u_read.u_dma.write_after_read %u %d
 glue: chformal -assert2assume */u_read.* */u_read.u_dma.read_after_write */u_read.u_dma.write_after_read %u %d
-buffer: chformal -assert2assume */u_read.* */u_read.u_dma.buffer_two_frames */u_read.u_dma.inv_bq_beats */u_read.u_dma.inv_bq_bursts */u_read.u_dma.inv_bq_marker */u_read.u_dma.inv_close_written */u_read.u_dma.inv_read_beat */u_read.u_dma.inv_stage_tail */u_read.u_dma.inv_w_gap */u_read.u_dma.inv_wout_next */u_read.u_dma.inv_wout_pointers */u_read.u_dma.inv_wout_room */u_read.u_dma.inv_wout_window */u_read.u_dma.inv_wq_pointers */u_read.u_dma.inv_writes_split %u %u %u %u %u %u %u %u %u %u %u %u %u %d
+buffer: chformal -assert2assume */u_read.* */u_read.u_dma.buffer_two_frames */u_read.u_dma.g_bq_beats* */u_read.u_dma.inv_bq_bursts */u_read.u_dma.inv_close_written */u_read.u_dma.inv_read_beat */u_read.u_dma.inv_stage_tail */u_read.u_dma.inv_w_gap */u_read.u_dma.inv_wout_next */u_read.u_dma.inv_wout_pointers */u_read.u_dma.inv_wout_room */u_read.u_dma.inv_wout_window */u_read.u_dma.inv_wq_pointers */u_read.u_dma.inv_writes_split %u %u %u %u %u %u %u %u %u %u %u %u %d
 memory_map
 opt -fast
 bmuxmap

@@ -20,18 +20,18 @@ FORMAL_FENCE_TARGETS := $(addprefix formal-,$(FORMAL_FENCE_RUNS))
 
 # the joint properties from the two fence lemmas, which it assumes, and from the helpers of the
 # read and write tasks, so it runs only once those have passed
-FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.buffer model_dma_joint.glue
+FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.glue
 FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
 FORMAL_JOINT_LEMMAS := formal-wb_fence.lemma formal-fetch_fence.prove $(FORMAL_READ_TARGETS) \
   $(FORMAL_WRITE_TARGETS)
 
-# proofs too long for CI, run by formal-long; the read, write and joint tasks prove every
+# proofs too long for CI, run by formal-long; the read, write and joint tasks prove every other
 # property of the small model without a bound
-FORMAL_LONG := model_dma.small_bmc
+FORMAL_LONG := model_dma.small_bmc model_dma_deep.buffer_two_frames
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
-FORMAL_KNOWN_FAILING := model_dma.pdr
+FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) \
@@ -43,7 +43,6 @@ formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMA
   $(FORMAL_JOINT_TARGETS)
 
 $(FORMAL_JOINT_TARGETS): $(FORMAL_JOINT_LEMMAS)
-formal-model_dma_joint.buffer: formal-model_dma_joint.prove
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
