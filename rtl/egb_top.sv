@@ -118,7 +118,6 @@ module egb_top
   logic fc_regs_cut_frame;
   logic fc_regs_frame_start;
   logic fc_regs_frame_done;
-  logic fc_eng_sof;
 
   // fetch
   logic fetch_fc_idle;
@@ -136,6 +135,7 @@ module egb_top
   egb_track_sample_t eng_trk_sample;
   egb_snap_t [1:0] eng_snap;
   logic eng_fc_idle;
+  logic eng_fc_sof;
   logic eng_regs_read_error;
 
   // tracker
@@ -166,8 +166,6 @@ module egb_top
   logic out_fc_eof;
 
   // mask chain
-  logic gate_eng_valid;
-  logic eng_gate_ready;
   logic fork_eng_credit;
   logic fork_shadow_valid;
   logic shadow_fork_ready;
@@ -266,7 +264,10 @@ module egb_top
       .fc_out_pix         (fc_out_pix),
       .out_fc_idle        (out_fc_idle),
       .eng_fc_idle        (eng_fc_idle),
+      .eng_fc_sof         (eng_fc_sof),
       .out_fc_eof         (out_fc_eof),
+      .stats_gate_start   (stats_gate_start),
+      .denoise_gate_start (denoise_gate_start),
       .fc_regs_overflow   (fc_regs_overflow),
       .fc_regs_short_line (fc_regs_short_line),
       .fc_regs_long_line  (fc_regs_long_line),
@@ -316,8 +317,8 @@ module egb_top
   ) u_engine (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .fc_eng_valid       (gate_eng_valid),
-      .fc_eng_ready       (eng_gate_ready),
+      .fc_eng_valid       (fc_eng_valid),
+      .fc_eng_ready       (fc_eng_ready),
       .fc_eng_pix         (fc_eng_pix),
       .fc_snap            (fc_snap),
       .fetch_eng_valid    (fetch_eng_valid),
@@ -336,6 +337,7 @@ module egb_top
       .trk_eng_ready      (trk_eng_ready),
       .eng_snap           (eng_snap),
       .eng_fc_idle        (eng_fc_idle),
+      .eng_fc_sof         (eng_fc_sof),
       .eng_regs_read_error(eng_regs_read_error)
   );
 
@@ -400,21 +402,6 @@ module egb_top
       .m_axis_video_tlast (out_video_tlast),
       .out_fc_idle        (out_idle),
       .out_fc_eof         (out_eof)
-  );
-
-  // snapshot hold: at most two frames ahead of the chain's first beat
-  assign fc_eng_sof = fc_eng_pix.sof && !fc_eng_pix.cut;
-
-  egb_stats_gate u_stats_gate (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .fc_gate_valid     (fc_eng_valid),
-      .gate_fc_ready     (fc_eng_ready),
-      .fc_gate_sof       (fc_eng_sof),
-      .gate_eng_valid    (gate_eng_valid),
-      .eng_gate_ready    (eng_gate_ready),
-      .stats_gate_start  (stats_gate_start),
-      .denoise_gate_start(denoise_gate_start)
   );
 
   // mask chain

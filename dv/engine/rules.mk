@@ -15,12 +15,12 @@ ENGINE_ROOMY_CREDITS := 64 64
 
 $(ENGINE_BUILD)/files.f: rtl/engine.f
 	mkdir -p $(ENGINE_BUILD)
-	{ grep -q 'egb_pkg\.sv' rtl/engine.f || echo rtl/egb_pkg.sv; cat rtl/engine.f; } > $@
+	{ grep -q 'egb_pkg\.sv' rtl/engine.f || echo rtl/egb_pkg.sv; grep -q 'egb_fifo\.sv' rtl/engine.f || echo rtl/egb_fifo.sv; cat rtl/engine.f; } > $@
 
 # $(1) build name, $(2) writeback credits, $(3) output credits
 define ENGINE_HARNESS
 $(ENGINE_BUILD)/$(1)/Vegb_engine: $(ENGINE_BUILD)/files.f $(ENGINE_RTL) \
-    $(ENGINE_CHECKER) $(ENGINE_TB_SOURCES) $(ENGINE_TB_HEADERS)
+    $(ENGINE_CHECKER) $(ENGINE_TB_SOURCES) $(ENGINE_TB_HEADERS) dv/engine/engine.vlt
 	rm -rf $(ENGINE_BUILD)/$(1)
 	mkdir -p $(ENGINE_BUILD)/$(1)
 	$(SIM_VERILATE) --cc --exe --build -j 1 --assert -Wno-fatal \
@@ -28,7 +28,7 @@ $(ENGINE_BUILD)/$(1)/Vegb_engine: $(ENGINE_BUILD)/files.f $(ENGINE_RTL) \
 	  -GWB_CREDITS=$(2) -GOUT_CREDITS=$(3) \
 	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/engine \
 	  -DWB_CREDITS=$(2) -DOUT_CREDITS=$(3)" \
-	  -f $(ENGINE_BUILD)/files.f $(ENGINE_CHECKER) \
+	  dv/engine/engine.vlt -f $(ENGINE_BUILD)/files.f $(ENGINE_CHECKER) \
 	  $(abspath $(ENGINE_TB_SOURCES))
 endef
 
