@@ -1,7 +1,7 @@
 # read_after_write and write_after_read of the small model from the two fence lemmas, each
 # assumed here; glue checks from reset that the lemmas as stated here hold of the joint model;
-# buffer adds buffer_two_frames with the W-side helpers and has no target, because its
-# induction step is still undecided after 15 minutes
+# buffer proves buffer_two_frames with the W-side helpers, assuming what prove proves, and
+# needs about 500 s, so it runs in formal-long
 [tasks]
 prove
 buffer
@@ -14,7 +14,9 @@ buffer: mode prove
 buffer: depth 2
 glue: mode bmc
 glue: depth 20
-timeout 300
+prove: timeout 300
+glue: timeout 300
+buffer: timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -25,13 +25,13 @@ FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
 FORMAL_JOINT_LEMMAS := formal-wb_fence.lemma formal-fetch_fence.prove $(FORMAL_READ_TARGETS) \
   $(FORMAL_WRITE_TARGETS)
 
-# proofs too long for CI, run by formal-long; the read, write and joint tasks prove every other
-# property of the small model without a bound
-FORMAL_LONG := model_dma.small_bmc model_dma_deep.buffer_two_frames
+# proofs too long for CI, run by formal-long; buffer_two_frames of the small model is proved
+# without a bound in about 500 s, after the joint task whose properties it assumes
+FORMAL_LONG := model_dma.small_bmc model_dma_joint.buffer
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
-FORMAL_KNOWN_FAILING := model_dma.pdr model_dma.small_pdr
+FORMAL_KNOWN_FAILING := model_dma.pdr
 FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 
 .PHONY: formal formal-faults formal-known formal-long $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) \
@@ -42,7 +42,8 @@ FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) \
   $(FORMAL_JOINT_TARGETS)
 
-$(FORMAL_JOINT_TARGETS): $(FORMAL_JOINT_LEMMAS)
+$(FORMAL_JOINT_TARGETS) formal-model_dma_joint.buffer: $(FORMAL_JOINT_LEMMAS)
+formal-model_dma_joint.buffer: formal-model_dma_joint.prove
 
 formal-long: $(FORMAL_LONG_TARGETS)
 
