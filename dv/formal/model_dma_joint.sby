@@ -1,7 +1,6 @@
 # read_after_write and write_after_read of the small model from the two fence lemmas, each
 # assumed here; glue checks from reset that the lemmas as stated here hold of the joint model;
-# buffer proves buffer_two_frames with the W-side helpers, assuming what prove proves, and
-# needs about 500 s, so it runs in formal-long
+# buffer proves buffer_two_frames with the W-side helpers, assuming what prove proves
 [tasks]
 prove
 buffer
@@ -16,7 +15,7 @@ glue: mode bmc
 glue: depth 20
 prove: timeout 300
 glue: timeout 300
-buffer: timeout 900
+buffer: timeout 300
 
 [engines]
 smtbmc bitwuzla

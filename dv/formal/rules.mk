@@ -20,14 +20,13 @@ FORMAL_FENCE_TARGETS := $(addprefix formal-,$(FORMAL_FENCE_RUNS))
 
 # the joint properties from the two fence lemmas, which it assumes, and from the helpers of the
 # read and write tasks, so it runs only once those have passed
-FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.glue
+FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.buffer model_dma_joint.glue
 FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
 FORMAL_JOINT_LEMMAS := formal-wb_fence.lemma formal-fetch_fence.prove $(FORMAL_READ_TARGETS) \
   $(FORMAL_WRITE_TARGETS)
 
-# proofs too long for CI, run by formal-long; buffer_two_frames of the small model is proved
-# without a bound in about 500 s, after the joint task whose properties it assumes
-FORMAL_LONG := model_dma.small_bmc model_dma_joint.buffer
+# proofs too long for CI, run by formal-long
+FORMAL_LONG := model_dma.small_bmc
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
@@ -42,7 +41,7 @@ FORMAL_KNOWN_TARGETS := $(addprefix formal-known-,$(FORMAL_KNOWN_FAILING))
 formal: $(FORMAL_TARGETS) $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS) $(FORMAL_FENCE_TARGETS) \
   $(FORMAL_JOINT_TARGETS)
 
-$(FORMAL_JOINT_TARGETS) formal-model_dma_joint.buffer: $(FORMAL_JOINT_LEMMAS)
+$(FORMAL_JOINT_TARGETS): $(FORMAL_JOINT_LEMMAS)
 formal-model_dma_joint.buffer: formal-model_dma_joint.prove
 
 formal-long: $(FORMAL_LONG_TARGETS)
