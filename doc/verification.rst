@@ -307,6 +307,18 @@ Case keys
    * - ``compare: 0``
      - no model comparison. Lines of a run with bypass frames then count as
        unmatched in the line rate check
+   * - ``out_ready``
+     - a fixed pattern of ``m_axis_video_tready`` (``period=N low=L
+       phase=P``, low in L clocks of every N), and one clock of
+       ``tready`` low in the first clock in which the first or the last
+       beat of a line (``line_first``, ``line_last``) or of a frame
+       (``frame_first``, ``frame_last``) is offered. Each kind asked for
+       must have hit a beat
+   * - ``out_block``, ``out_block_beat``
+     - ``tready`` held low for a number of clocks from an input beat, given
+       by frame and beat, or after a number of output beats
+   * - ``overflow_max``
+     - fails when the input FIFO drops more beats than this
    * - ``line_rate: report``
      - the line rate check prints without failing. No case sets it
    * - ``counter_poll``, ``progress_clocks``
@@ -388,6 +400,25 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
    * - ``top_out_stall_128x64``, ``top_out_stall_640x32``
      - 30% ``m_axis_video_tready`` deassertion at line periods that cover
        it. No overflow
+   * - ``top_ready_alternate``, ``top_ready_every7``,
+       ``top_ready_every3_latency``, ``top_ready_line_first``,
+       ``top_ready_line_last``, ``top_ready_line_edges``,
+       ``top_ready_frame_edges``, ``top_ready_long_stall``,
+       ``top_ready_cut_edges``, ``top_ready_bypass_edges``
+     - ``m_axis_video_tready`` low in every second clock, in one clock of
+       every seven, four or three, for one clock at the first or last beat
+       of a line or frame, also around cut frames and between model and
+       bypass frames, and for long stalls at input and output beats, with
+       30% ready deassertion and random latency on both managers (reads up
+       to 480 clocks in ``top_ready_every3_latency``). Line periods cover
+       the lost clocks, and no beat may be dropped
+   * - ``top_hold_commit_640``, ``top_hold_reset``
+     - a complete 640x32 frame, two frames cut after two and three pixels,
+       and a complete frame that waits at the engine's input for the
+       statistics unit. The next frame's settings are written during the
+       wait, or a reset falls in it with a start of frame and a register
+       read in the first cycle after the release. The second group of
+       ``top_hold_commit_640`` stalls the output from the first cut frame on
    * - ``top_out_overflow``
      - the output blocked while three 128x64 frames are sent, so that the
        frame that lost beats is cut by the next, with a tail
@@ -805,8 +836,20 @@ skip lines that the table already holds. M33, M35 (engine) and M39 (tracker)
 are dropped, because the RTL holds none of their lines, and they stay in the
 table. M52 to M54 are caught by the statistics testbench's cycle watchdog,
 after it has already reported mismatches. M69 is caught only by
-``test-stats-gate``, because no top-level case puts the blender two frames
-behind the statistics unit.
+``test-stats-gate``. No top-level case can catch it, because at the top the
+blender takes a frame's first result before the statistics unit takes the
+frame's first beat. The statistics unit waits for the morphology's 2k - 2
+lines, and the classifier's queue runs at most ``OUT_CREDITS`` results ahead
+of the blender's, so the blender's count is at two only while the statistics
+count is at two as well, and losing it never changes the hold.
+
+M68 is caught at the top only by the gate checker's assertion. By the units'
+figures the statistics unit falls two frames behind only when the frames
+after a wide one are cut within fewer pixels than the classifier's line and
+the chain entry's queue hold, and such a frame sends no pixel to the output,
+the mask or the zone counts. A broken hold therefore changes nothing at the
+ports, and in a copy built without the checkers (outside make)
+``top_hold_commit_640`` and ``top_gate_blender_late`` pass with M68.
 
 M18 resets the fetch's cut flag high. Only a start with ``fc_fetch_prev_cut``
 set reads the flag, and every start that takes effect clears it. The first
@@ -944,28 +987,60 @@ LVS is run.
 CI run time
 -----------
 
-The requirements aim at half an hour for a CI run (``.ci/run``, which runs
-``make ci`` with one job per core). Both runs below were made on a fresh
-clone with an empty HOME on an eight-core machine. The eight-core run had the
-machine to itself and ran the released tree. The two-core run ran an earlier
-tree of the same RTL, with ``formal-known`` still in ``make ci`` and without
-the three k-induction tasks, while other jobs used the other six cores.
+``make ci`` runs ``mutants``, ``formal``, ``coverage``, ``test``, ``lint`` and
+``elab``, the longest first, and runs every recipe line through
+``dv/common/cpu_shell.sh``, which adds the line's CPU time (user and system
+time of every process that the line waited for) to ``build/cpu/recipes.txt``.
+At the end of the run, also after a failure, ``dv/common/cpu_table.py`` prints
+the CPU seconds per target, per recipe, per top-level case (from the
+``seconds.txt`` that the case runner writes beside its logs) and per planted
+fault (from ``build/mutants/seconds.txt``), the longest first and with totals.
+A recipe is counted under the first target in that order that needs it. A
+figure that the run did not write is printed as missing. The figures below
+come from these tables.
+
+The run must stay within 7,500 CPU seconds. The planted-fault runner runs
+every row's target on the unchanged design in one copy of the tree, in turn,
+beside the rows, so that targets that build the same harness build it once.
+The proof of M42 gives the shadow copy's next state (``cfg_shadow_d``) to the
+word-level solver, because bit-level SAT had not proved that net after 30
+minutes in either the proof or its control.
 
 .. list-table::
    :header-rows: 1
+   :widths: 24 38 38
 
-   * - Command
-     - Wall time
-     - CPU time (user and system)
-   * - ``taskset -c 0-7 .ci/run`` (``make ci``, eight cores)
-     - 22 minutes 38 seconds, passed
-     - 10,637 s (783% of one core)
-   * - ``taskset -c 6,7 .ci/run`` (two cores, earlier tree)
-     - 1 hour 40 minutes 14 seconds, passed
-     - 11,624 s (193% of one core)
+   * - Target
+     - Before, CPU seconds
+     - After, CPU seconds
+   * - ``mutants``
+     - not measured in full: the proof and the control of M42 were stopped
+       after more than 30 minutes each (``make -j3 mutants``)
+     - 2,980
+   * - ``formal``
+     - not measured apart, recipes unchanged
+     - 1,649
+   * - ``test``
+     - not measured apart, recipes unchanged
+     - 1,592
+   * - ``coverage``
+     - not measured apart, recipes unchanged
+     - 742
+   * - ``lint``
+     - not measured apart, recipes unchanged
+     - 10
+   * - ``elab``
+     - not measured apart, recipes unchanged
+     - 0.4
+   * - whole run, make included
+     - 7,928 on two cores and 10,637 on eight cores (earlier CI runs)
+     - 6,989
 
-The two-core run misses the half hour, because ``make ci`` needs about 10,600
-CPU seconds.
+The figures after the change come from one ``make -j3 ci`` on eight shared
+cores, which took 49.5 minutes. The two-core figure has not been measured.
+The top-level cases take 1,289 CPU seconds in the simulator
+(``test-top``), 556 on the coverage build and 52 in ``noise-top``, and the
+planted-fault rows with their baselines 1,272.
 
 Limits
 ------
