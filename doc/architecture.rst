@@ -478,10 +478,10 @@ is a false path, because it sees the reset net before it is buffered.
 ``make synth-unit UNIT=...`` synthesizes one unit with the same cells and the
 port budget of the layout (Port budget).
 
-In ``make synth`` the whole block has 312,405 cells, 78,395 registers and 59
+In ``make synth`` the whole block has 313,359 cells, 78,491 registers and 59
 macros (47 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
-meets 360 MHz by 10 ps by the layout estimate, on a path of the engine's sort
-from the coarse key to the sort key. The slack of every unit, synthesized as
+meets 360 MHz by 14 ps by the layout estimate, on a path of the engine's sort
+from the square of a component's deviation to the sort key. The slack of every unit, synthesized as
 for its layout, is given in `Unit figures`_. The denoise blender alone
 (``make pnr``, synthesis step) has 45,153 cells, 11,188 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
@@ -666,7 +666,8 @@ end-of-frame and idle signals and the constant outputs.
 Each routed netlist is then proved equivalent to the unit's RTL. With
 ``PNR_STREAMS=3 PNR_CORES=2``, all fourteen units took 23 minutes of wall
 time and 1,718 s of CPU time (user and system) on an eight-core machine that
-other jobs shared. The denoise blender takes the longest, about 18 minutes on
+other jobs shared. The engine, the frame controller and the output stage were
+laid out again after their last change, with ``PNR_UNITS`` naming the three. The denoise blender takes the longest, about 18 minutes on
 its own.
 
 Unit figures
