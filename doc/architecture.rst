@@ -480,8 +480,8 @@ port budget of the layout (Port budget).
 
 In ``make synth`` the whole block has 313,359 cells, 78,491 registers and 59
 macros (47 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
-meets 360 MHz by 14 ps by the layout estimate, on a path of the engine's sort
-from the square of a component's deviation to the sort key. The slack of every unit, synthesized as
+meets 360 MHz by 14 ps by the layout estimate, on a path within the engine's sort
+stages, into its sort key. The slack of every unit, synthesized as
 for its layout, is given in `Unit figures`_. The denoise blender alone
 (``make pnr``, synthesis step) has 45,153 cells, 11,188 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
