@@ -15,20 +15,19 @@ not from the RTL.
 
    "Target", "Runs", "In CI"
    "``make formal``", "every task of `Unit results`_, and ``model_dma.bmc``,
-   ``model_dma.short`` and the three k-induction tasks of `Fetch and
+   ``model_dma.short`` and the read, write and joint tasks of `Fetch and
    writeback together`_. Fails on any failed, undecided or unreached
    result", "yes"
-   "``make formal-known``", "``model_dma.pdr`` and ``model_dma.small_pdr``,
-   each to its 300 s limit. Fails when either passes or ends other than
-   undecided or on an assertion", "no"
-   "``make formal-long``", "``model_dma.small_bmc`` (3,600 s limit) and the
-   twelve tasks of ``model_dma_deep`` (300 s each)", "no"
+   "``make formal-known``", "``model_dma.pdr`` to its 300 s limit. Fails when
+   it passes or ends other than undecided or on an assertion", "no"
+   "``make formal-long``", "``model_dma.small_bmc``, with a 3,600 s
+   limit", "no"
    "``make formal-faults``", "each fault of ``dv/formal/faults.txt`` on a copy
    of its unit. Fails unless the named task fails", "no"
    "``make formal-depth``", "the joint harness in the simulator, counting the
    clocks until three frames have closed", "no"
    "``make formal-<file>.<task>``", "one task, for example ``make
-   formal-fetch.short``", "no"
+   formal-fetch.prove``", "no"
 
 Unit harnesses
 --------------
@@ -48,20 +47,6 @@ Unit harnesses
    freely and held."
    "``egb_regs``", "the full register file. APB transfers follow the protocol,
    and events, commits and the other inputs are free."
-   "``egb_fetch``", "``MAX_WIDTH`` 128, ``FETCH_OUTSTANDING`` 2, widths 64 to
-   128, heights 2 and 3, any base below 16 KB. One start is held at a time,
-   and a frame has read before the next start. Sequence numbers step by one,
-   or by any amount (a bypass run, 0 included) when the fetch is idle and the
-   fence shows the last frame read as closed. A cut follows at least one
-   record taken by the engine, and every start after a cut frame carries
-   ``fc_fetch_prev_cut``. R returns each burst's beats in order with any gaps.
-   The fence shows a frame that has begun reading, moves only to newer frames,
-   and within a frame only counts lines up and closes once. The reference
-   judges the fence by the frame it shows, not by its sequence number, so it
-   cannot alias. Task ``short`` takes frames of 64 by 1, so that three fit in
-   its depth and the frame after one whose sequence number equals or leads its
-   predecessor's is reached. Task ``progress`` takes one such frame with a
-   memory and engine that never wait."
    "``egb_writeback``", "``WB_CREDITS`` 64, frames of 3 pairs by 2 lines, any
    base below 16 KB, any sequence number other than the last. The engine sends
    a record or cut marker in any cycle with a credit, and a cut only after a
@@ -94,22 +79,6 @@ Unit properties
    "every error counter equals its event count since the last write, saturated
    at 0xFFFF, and never wraps", "``regs.prove``", "no planted fault reaches
    0xFFFF"
-   "read bursts of a frame start at its base and follow in address order, so
-   every record is requested once per frame", "``fetch.bmc``,
-   ``short``", "frames past the second, read errors, record data"
-   "every read burst is exactly as long as allowed (16 beats, the 4 KB page or
-   the frame end), never crosses 4 KB, and carries the fixed AR
-   attributes", "``fetch.bmc``, ``short``", "16-beat bursts, reached only by
-   the cover"
-   "no read burst of frame n+1 is presented unless the fence allows its last
-   line (the three fence rules, straddling bursts included), and at most
-   ``FETCH_OUTSTANDING`` bursts are outstanding", "``fetch.bmc``,
-   ``short``", "a third frame (``bmc``), frames of more than one burst
-   (``short``)"
-   "with ``arready`` and ``fetch_eng_ready`` high, R beats returned as soon as
-   owed and no cut, a 64 by 1 frame started after reset is read and delivered,
-   and the fetch idle, within 56 cycles", "``fetch.progress``", "larger and
-   later frames, fence waits, cuts"
    "write bursts of a frame start at its base, follow in address order, cover
    only records received, and end only after 16 beats, at a 4 KB page or at
    the frame end", "``writeback.bmc``", "16-beat bursts, frames wider than 3
@@ -124,95 +93,298 @@ Unit properties
    acknowledged lines", "``writeback.bmc``", "error flags of the reports,
    record data"
 
-The cover tasks reach a read of frame n+1 behind an open fence, a burst split
-at a 4 KB page, a read after a cut, a 16-beat read burst, the first read of
-the frame after one that repeats its predecessor's sequence number (clock
-40), a report of line 1, a frame that closes before the next frame's first
-write, and a write burst split at a page.
+The writeback's cover task reaches a report of line 1, a frame that closes
+before the next frame's first write, a write burst split at a page and a cut
+frame.
+
+Fetch
+-----
+
+The fetch is proved alone in two harnesses. ``dv/formal/fetch_fv.sv`` checks
+the read bursts against a reference of the frame that the fetch has taken, and
+``dv/formal/fetch_fence_fv.sv`` checks the fence gate with the fence as a free
+input. Both follow the fetch's frame from the clock in which it takes its held
+start (``start_take``). The reset is free in every clock and also resets the
+harness's memory. The start port carries any snapshot of a legal size with any
+``fc_fetch_prev_cut`` at any time, and cuts and the engine's ready are free.
+In ``fetch_fv`` R returns the beats of each burst in order with any gaps, and
+in ``fetch_fence_fv`` R is free as well.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   "Task", "Parameters"
+   "``fetch.prove``, ``fetch.cover``", "``MAX_WIDTH`` 128,
+   ``FETCH_OUTSTANDING`` 2, bursts of 16 beats, widths 64 to 128, heights 1
+   to 3, any base below 16 KB"
+   "``fetch.prove_small``, ``fetch_fence.prove``, ``fetch_fence.cover``", "the
+   small model of `Fetch and writeback together`_: ``MAX_WIDTH`` 16,
+   ``FETCH_OUTSTANDING`` 2, bursts of 2 beats (``BURST_BEATS``), widths 8 to
+   16, heights 1 and 2, any base below 8 KB"
+   "``fetch_fence.prove_full``", "as ``fetch.prove``. ``MAX_WIDTH`` 128 builds
+   the same buffer as the full joint model's 66"
+   "``fetch.progress``", "a single frame of 64 by 1 after reset, without
+   ``fc_fetch_prev_cut``, with ``arready`` and ``fetch_eng_ready`` high, R
+   beats returned as soon as owed and no cut or reset"
+
+Fence lemma
+~~~~~~~~~~~
+
+The lemma is the fetch's part of the line fence (Model memory traffic, Line
+fence). It is written once, in ``dv/formal/fetch_fence_lemma.sv``, which
+asserts it in ``fetch_fence`` and assumes it when instantiated with ``ASSUME``
+set. It watches the start port, ``start_take``, AR and ``wb_fetch_fence``. At
+the take it copies base, width, height and ``geom_change`` of the last
+snapshot and keeps the sequence number s of the frame taken before. The frame
+is fenced when a frame had been taken since reset and its sequence number is
+s+1 (modulo 256). A seen flag is set once the fence has shown ``closed`` low
+since reset and since the last take of a frame that is not fenced. From the
+take, in clocks with the flag set, the lemma notes whether the fence has shown
+a ``seq`` 1 to 127 ahead of s or ``seq`` equal to s with ``closed``, and the
+largest ``lines_done`` shown with ``seq`` equal to s.
+
+The assertion ``fence_shown`` holds in every clock with ``arvalid``. A frame
+has been taken, and it is not fenced, or the fence has shown a sequence
+number ahead of s, or frame s closed, or (without ``geom_change``) more than L
+lines done. L is the line of the burst's last record, computed from
+``araddr`` and ``arlen`` against the frame's base and width and clipped to the
+frame's last record. The first frame after reset and a frame after a bypass
+run are not fenced, and the frame after either needs the fence to open again.
+A frame with ``geom_change`` waits for frame s to close or for the fence to
+move past it.
+
+Nothing is assumed at the fence port, so the lemma holds whatever the
+writeback does. That a sequence number shown after the fence has opened
+belongs to a frame whose writes the writeback has acknowledged is left to the
+joint proof. The lemma relies on the fetch forgetting an opening of the fence
+at every take of a frame that is not fenced, the first after reset included.
+This costs no read, because the fence stays closed from reset until the first
+frame's first B response.
+
+Fetch properties
+~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   "Assertion", "Property"
+   "``read_expected``", "every read burst belongs to the frame taken and lies
+   inside it, and after a cut only the burst already presented is accepted"
+   "``read_in_order``", "each burst starts at the frame's next record"
+   "``read_length``", "each burst is 16 beats (``BURST_BEATS``), the rest of
+   the 4 KB page or the rest of the frame, whichever is least"
+   "``read_no_4k_cross``", "no burst crosses 4 KB"
+   "``read_outstanding``", "at most ``FETCH_OUTSTANDING`` bursts are open on AR
+   and R"
+   "``read_attributes``", "the fixed AR attributes"
+   "``start_after_cut``", "a start after a cut frame takes effect only once a
+   cut has arrived since the last start took effect"
+   "``fence_shown``", "the fence lemma (``fetch_fence`` tasks)"
+   "``frame_drained``", "(``progress``) 56 clocks after the start the fetch is
+   idle, with every record of the frame requested and delivered"
+
+The helper assertions of the ``prove`` tasks tie the reference to the
+fetch's registers: the held snapshot, the frame registers, the position
+(``pos_line_q``, ``pos_pair_q``, ``pos_addr_q``), each sequencer register,
+``reading_q``, ``ar_valid_q`` and the port's burst count. For the lemma, the
+gate's registered result and a presented burst imply the evidence shown.
+
+Line fence of the writeback
+---------------------------
+
+``dv/formal/wb_fence.sby`` proves the fence of ``egb_writeback`` on its own.
+The harness ``dv/formal/wb_fence_fv.sv`` drives the writeback at the size of
+the small model (``WB_CREDITS`` 4, ``BUF_WORDS`` 8, ``WRITES_MAX`` 2,
+``AWQ_DEPTH`` 4) from an engine that keeps the frame rules. Records come in
+raster order with ``sof``, ``eol`` and ``eof``, in frames of 4 or 5 pairs a
+line and 1 or 2 lines chosen at each frame, a cut marker comes only in an open
+frame after its first record, and every transfer spends a credit. Base (below
+8 KB) and sequence number are free at every ``sof``, which covers bypass runs
+and repeated sequence numbers. Fewer than four frames are open at the
+writeback, counted by ``wb_fc_closed`` as the frame controller does. AW, W and
+B handshakes, ``bresp`` and ``rst_n`` are free in every clock, and B is not
+tied to W, which covers every legal B timing.
+
+Frames are numbered in the order in which they reach the writeback. A record
+can be chosen freely as it is passed on (the watched record), and the harness
+follows it through the beat stage, the burst builder and the burst and
+response queues to the response that takes it.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   "Assertion", "Property"
+   "``fence_open_flag``", "``open`` is the inverse of ``closed``"
+   "``fence_reset``", "in the first clock after reset the fence shows ``seq``
+   0, ``closed`` and ``lines_done`` 0"
+   "``fence_move_step``", "the fence moves to another frame only in a clock in
+   which ``closed`` falls. The move follows the B handshake of that frame's
+   first write in the clock before, goes to the next frame that reached the
+   writeback, and shows ``lines_done`` 0"
+   "``fence_frame_seq``", "after its first move the fence shows the sequence
+   number of its frame"
+   "``fence_hold``", "between moves ``seq`` holds, ``lines_done`` holds or
+   steps up by one, and ``closed``, once set, stays set with ``lines_done``
+   held"
+   "``fence_lines``", "``lines_done`` never exceeds the height of the fence
+   frame, and is 0 before the first move"
+   "``fence_close_pulse``", "``wb_fc_closed`` pulses only while ``closed`` is
+   low, and ``closed`` rises exactly in the clock after a pulse"
+   "``fence_intake``", "the fence never shows a frame later than the one being
+   received, and on that frame it is open with ``lines_done`` at most the line
+   of the next record"
+   "``fence_watched``", "until the response of the burst that carries the
+   watched record (line L of frame s), the fence shows a frame at most four
+   before s, or frame s open with ``lines_done`` at most L"
+
+A move can keep ``seq``, after a bypass run of 255 frames or at the first
+frame after reset when its ``seq`` is 0, so a move is recognized by
+``closed`` falling, not by ``seq``.
+
+The helper assertions in ``dv/formal/wb_fence_inv.sv`` shadow every frame tag
+of the intake, beat stage, builder and queues with a frame number of three
+bits. They state that these hold the frames from the fence frame to the
+intake's in order, each ending in exactly one item with ``frame_end``, with
+line counts inside the frame, and that the walker reports no line past its
+target or the height. Items of the watched record's frame ahead of it have no
+frame end and a line count of at most L, so that frame's target never passes L
+while the record waits. The credits, the burst queue room and the queue
+pointers complete the set.
 
 Unit results
 ------------
 
-Every task below passes in ``make formal``.
+Every task below passes in ``make formal``. The fetch and fence tasks have a
+limit of 300 s each. The CPU seconds are those of one run of the task's
+target, and the tasks without a figure were not timed apart.
 
 .. csv-table::
    :header-rows: 1
-   :widths: 30 24 18 28
+   :widths: 26 22 22 8 22
 
-   "Task", "Engine", "Depth", "Make target"
-   "``input_fifo.prove``, ``input_fifo.prove_wide``", "abc
-   pdr", "unbounded", "``formal-input_fifo.prove``,
-   ``formal-input_fifo.prove_wide``"
-   "``line_map.prove``", "smtbmc yices, k-induction", "unbounded (k =
-   6)", "``formal-line_map.prove``"
-   "``regs.prove``", "abc pdr", "unbounded", "``formal-regs.prove``"
-   "``fetch.bmc``", "smtbmc bitwuzla", "30 cycles", "``formal-fetch.bmc``"
-   "``fetch.short``", "smtbmc bitwuzla", "36 cycles", "``formal-fetch.short``"
-   "``fetch.progress``", "smtbmc bitwuzla", "60
-   cycles", "``formal-fetch.progress``"
-   "``fetch.cover``", "smtbmc bitwuzla", "44 cycles, every cover
-   reached", "``formal-fetch.cover``"
-   "``writeback.bmc``", "smtbmc bitwuzla", "16
-   cycles", "``formal-writeback.bmc``"
-   "``writeback.cover``", "smtbmc bitwuzla", "16 cycles, every cover
-   reached", "``formal-writeback.cover``"
+   "Task", "Engine", "Depth", "CPU s", "Make target"
+   "``input_fifo.prove``, ``input_fifo.prove_wide``", "abc pdr", "unbounded",
+   "", "``formal-input_fifo.prove``, ``formal-input_fifo.prove_wide``"
+   "``line_map.prove``", "smtbmc yices, k-induction", "unbounded (k = 6)", "",
+   "``formal-line_map.prove``"
+   "``regs.prove``", "abc pdr", "unbounded", "", "``formal-regs.prove``"
+   "``fetch.prove``", "smtbmc yices, k-induction", "unbounded (k = 12)", "33",
+   "``formal-fetch.prove``"
+   "``fetch.prove_small``", "smtbmc yices, k-induction", "unbounded (k = 26)",
+   "13", "``formal-fetch.prove_small``"
+   "``fetch.progress``", "smtbmc bitwuzla", "60 cycles", "77",
+   "``formal-fetch.progress``"
+   "``fetch.cover``", "smtbmc yices", "44 cycles, every cover reached", "4",
+   "``formal-fetch.cover``"
+   "``fetch_fence.prove``", "smtbmc yices, k-induction", "unbounded (k = 20)",
+   "8", "``formal-fetch_fence.prove``"
+   "``fetch_fence.prove_full``", "smtbmc yices, k-induction", "unbounded (k =
+   20)", "37", "``formal-fetch_fence.prove_full``"
+   "``fetch_fence.cover``", "smtbmc yices", "40 cycles, every cover reached",
+   "5", "``formal-fetch_fence.cover``"
+   "``writeback.bmc``", "smtbmc bitwuzla", "16 cycles", "",
+   "``formal-writeback.bmc``"
+   "``writeback.cover``", "smtbmc bitwuzla", "16 cycles, every cover reached",
+   "", "``formal-writeback.cover``"
+   "``wb_fence.lemma``", "smtbmc bitwuzla, k-induction", "unbounded (k = 1)",
+   "19", "``formal-wb_fence.lemma``"
+   "``wb_fence.cover``", "smtbmc bitwuzla", "every cover reached within 9
+   steps", "8", "``formal-wb_fence.cover``"
+
+``fetch.progress`` writes no trace, because a trace of 60 clocks with the
+buffer RAM takes minutes to write. The covers of ``fetch_fence`` reach a burst
+let through by ``lines_done`` alone with the fence open, a burst that
+straddles two lines, a frame with ``geom_change`` let through by closure, a
+burst let through by a fence ahead, a frame after a bypass run whose sequence
+number equals its predecessor's, and the fenced frame after it. Those of
+``fetch`` reach a burst split at a 4 KB page, the first burst of a start after
+a cut frame, the burst presented at a cut, a full burst and the burst that
+ends a frame of an odd record count. Those of ``wb_fence`` reach a line
+reported on the watched frame, a move to it, the watched response and a second
+move.
 
 Unit fault checks
 -----------------
 
 ``make formal-faults`` plants each row of ``dv/formal/faults.txt`` in a copy
-of its unit and requires the named task to fail. Each of the 15 unit faults
-below makes its task fail. The faults of the joint proof are listed under
-`Fetch and writeback together`_.
+of its unit and requires the named task to fail. Each of the 19 unit faults
+below makes its task fail. ``wb_fence.bmc`` checks the assertions and helpers
+of ``wb_fence.lemma`` to 20 clocks from reset and is run only by its fault
+rows. The faults of the joint proof are listed under `Fetch and writeback
+together`_.
 
-Each unit fault was also applied to a copy of the sources and run in
-simulation with the unit's checker bound and the error limit raised. These
-runs lie outside any make target. Fetch and writeback faults ran in the
-``FETCH_OUTSTANDING`` 8 build of ``test-dma`` with ``--set all``, register
-faults in ``test-regs``, and FIFO and line map faults in the top-level case
-named. The last column gives the checker assertions that failed, by the
-proof assertion that each states (`Assertions in simulation`_).
+Each unit fault except the last two was also applied to a copy of the sources
+and run in simulation with the unit's checker bound and the error limit
+raised. These runs lie outside any make target. Fetch and writeback faults ran
+in the ``FETCH_OUTSTANDING`` 8 build of ``test-dma`` with ``--set all``,
+register faults in ``test-regs``, and FIFO and line map faults in the
+top-level case named. The last column gives the checker assertions that
+failed, by the proof assertion that each states (`Assertions in
+simulation`_).
 
 .. csv-table::
    :header-rows: 1
-   :widths: 20 26 20 34
+   :widths: 20 24 26 30
 
-   "Fault", "Change", "Failing property", "Failing in simulation"
+   "Fault", "Change", "Task, failing property or assertion and its step",
+   "Failing in simulation"
    "``fifo_direct_overtakes``", "direct write no longer waits for a pending
-   RAM read", "a beat is offered within 3 cycles", "``top_out_stall_128x64``:
-   ``fifo_progress``, ``fifo_once_in_order``"
-   "``fifo_index_skip``", "read index steps by two", "no pop from an empty
-   FIFO", "``top_main_mono_64x32``: ``fifo_once_in_order`` (not
-   ``fifo_no_underflow``)"
-   "``line_map_no_guard``", "every OKAY report clears", "map follows the
-   reference rule", "``top_cut_invalidate``: ``map_bit_state``,
-   ``map_matches_spec``, ``map_clear_rule``"
-   "``regs_clear_wins``", "events masked by the written ones", "IRQ_STATUS
-   follows the register rules", "``status_matches``, ``w1c_keeps_set``"
-   "``regs_irq_unmasked``", "``irq`` from IRQ_STATUS alone", "``irq`` follows
-   status and enable", "``irq_follows``"
+   RAM read", "``input_fifo.prove``, a beat is offered within 3
+   cycles", "``top_out_stall_128x64``: ``fifo_progress``,
+   ``fifo_once_in_order``"
+   "``fifo_index_skip``", "read index steps by two", "``input_fifo.prove``, no
+   pop from an empty FIFO", "``top_main_mono_64x32``: ``fifo_once_in_order``
+   (not ``fifo_no_underflow``)"
+   "``line_map_no_guard``", "every OKAY report clears", "``line_map.prove``,
+   map follows the reference rule", "``top_cut_invalidate``:
+   ``map_bit_state``, ``map_matches_spec``, ``map_clear_rule``"
+   "``regs_clear_wins``", "events masked by the written ones", "``regs.prove``,
+   IRQ_STATUS follows the register rules", "``status_matches``,
+   ``w1c_keeps_set``"
+   "``regs_irq_unmasked``", "``irq`` from IRQ_STATUS alone", "``regs.prove``,
+   ``irq`` follows status and enable", "``irq_follows``"
    "``regs_clear_drops_event``", "a write clears to zero even with an
-   event", "counter equals its event count", "``counter_matches``"
+   event", "``regs.prove``, counter equals its event count",
+   "``counter_matches``"
    "``fetch_fence_last_line``", "fence compared with the burst's last line by
-   ``>=``", "fence rules", "``read_fence``"
+   ``>=``", "``fetch_fence.prove``, helper ``gate_shown``,
+   11", "``read_fence``"
    "``fetch_page_ignored``", "read burst length capped at 16 beats
-   only", "read burst length", "``read_length``"
+   only", "``fetch.prove``, helper ``calc_cap``, 4", "``read_length``"
    "``fetch_extra_burst``", "outstanding limit compared with
-   ``<=``", "outstanding bursts", "``read_outstanding``"
-   "``writeback_page_early``", "page test on address 0x3E", "write burst
-   split", "``write_split``"
-   "``writeback_line_early``", "walker target one past the burst's
-   lines", "reports only for acknowledged lines", "``report_acked``,
-   ``fence_lines_acked``"
+   ``<=``", "``fetch.prove_small``, helper ``port_room``,
+   23", "``read_outstanding``"
    "``fetch_page_skip``", "next burst after a page starts 64 bytes
-   late", "read bursts in address order", "``read_in_order``"
-   "``fetch_sequencer_hang``", "length stage never moves on", "frame read and
-   delivered within 56 cycles", "``frame_drained``"
-   "``writeback_open_closed``", "a new fence frame starts with ``closed``
-   set", "fence closes only once its writes are
-   acknowledged", "``fence_closed_acked``, ``fence_open_flag``"
+   late", "``fetch.prove``, helper ``calc_pos``, 6", "``read_in_order``"
+   "``fetch_sequencer_hang``", "length stage never moves on",
+   "``fetch.progress``, ``frame_drained``, 57", "``frame_drained``"
    "``fetch_run_alias``", "the start after a bypass run leaves the fence
-   trusted", "fence rules (``short``)", "``read_fence``"
+   trusted", "``fetch_fence.prove``, helper ``frame_order``,
+   3", "``read_fence``"
+   "``writeback_page_early``", "page test on address 0x3E", "``writeback.bmc``,
+   write burst split", "``write_split``"
+   "``writeback_line_early``, ``wb_fence_line_early``", "walker target one
+   past the burst's lines", "``writeback.bmc``, reports only for acknowledged
+   lines. ``wb_fence.bmc``, helper ``inv_fence_frame``, 8", "``report_acked``,
+   ``fence_lines_acked``"
+   "``writeback_open_closed``, ``wb_fence_open_closed``", "a new fence frame
+   starts with ``closed`` set", "``writeback.bmc``, fence closes only once its
+   writes are acknowledged. ``wb_fence.bmc``, ``fence_hold`` and
+   ``fence_open_flag``, 6", "``fence_closed_acked``, ``fence_open_flag``"
+   "``wb_fence_close_early``", "the frame closes before the walker reported its
+   lines", "``wb_fence.bmc``, helper ``inv_walker``, 13", "not run"
+   "``wb_fence_move_unclosed``", "a response taken while the closure is
+   pending", "``wb_fence.bmc``, ``fence_hold``, 8", "not run"
+
+The steps of the unbounded tasks are those of the base case, a trace from
+reset. Most of these faults fail a helper first, because the helpers state
+the unit's registers at every clock. Run to 30 cycles without helpers (outside
+any make target), ``fence_shown`` itself fails at step 12 on each fault of the
+fetch's fence gate. In simulation the same faults failed the checker's own
+fence rule, ``read_fence`` (`Assertions in simulation`_).
 
 Of twelve top-level cases, only ``top_out_stall_128x64`` and
 ``top_mask_cut_runs`` fail with ``fifo_direct_overtakes``, because the bypass
@@ -222,36 +394,32 @@ word is packed. ``top_color_switch`` passes with ``line_map_no_guard``.
 Assertions in simulation
 ------------------------
 
-Every property that a proof asserts about its unit is also a concurrent
-assertion in the unit's bound checker in ``rtl/chk``, run in ``test-regs``
-(register file), ``test-dma`` (fetch and writeback) and ``test-top`` (all five
-units). Where a proof compares the unit with reference state, the checker
-holds the same state. The assumptions are not repeated, because the testbench
-and the neighbouring units drive the inputs, and the covers have no
-counterpart. The checkers differ from the harnesses where a simulation cannot
-choose a value freely:
+Every property that a proof asserts about its unit, helpers aside, is also a
+concurrent assertion in the unit's bound checker in ``rtl/chk``, run in
+``test-regs`` (register file), ``test-dma`` (fetch and writeback) and
+``test-top`` (all five units). Where a proof compares the unit with reference
+state, the checker holds the same state. The assumptions are not repeated,
+because the testbench and the neighbouring units drive the inputs, and the
+covers have no counterpart. The checkers differ from the harnesses where a
+simulation cannot choose a value freely:
 
 * The line map is compared with the reference rule on every line, and the
   frames since the last invalidation are counted from the steps of the
   sequence number.
 * The FIFO checker follows one beat at a time, the first pushed while none is
   followed, and compares the whole entry when it is popped.
-* The fetch checker takes the frame that the fence shows from the fence
-  itself. The fence moves only to newer frames and opens every frame before
-  closing it, so a fence that carries a frame's sequence number and has been
-  seen open since that frame's first read shows that frame, even where a
-  bypass run made an older number alias with it.
+* The fetch checker holds the fence lemma's state on the same ports. It
+  also keeps a fence rule of its own (``read_fence``), which takes the frame
+  that the fence shows from the fence itself.
 * The fetch's drain bound is 24 clocks plus one per record, the proof's 56
   for a 32-record frame. It is checked for a start taken while the fetch is
   idle, for as long as ``arready`` and ``fetch_eng_ready`` stay high, no cut
   arrives and every R beat is returned as soon as owed.
 * The writeback checker takes frames from the engine's ``sof`` and ``eof``
   and snapshots, counts lines in records of each frame's own width, holds 16
-  frames and 32 accepted bursts, and fails if more are open.
-
-The fetch checker also asserts that a start after a cut frame is never taken
-before that frame's cut, which the fetch proof cannot reach because its
-harness gives every such start ``fc_fetch_prev_cut``.
+  frames and 32 accepted bursts, and fails if more are open. Instead of
+  ``fence_intake`` and ``fence_watched`` it asserts ``fence_frame`` and
+  ``fence_lines_acked``, which bound the fence by the acknowledged records.
 
 In the table below, the checker is named on the first row of its group.
 
@@ -282,13 +450,17 @@ In the table below, the checker is named on the first row of its group.
    "``fifo_once_in_order``", "fifo beat lost, duplicated or out of order"
    "``fifo_progress``", "fifo holds beats and offers none for three cycles"
    "``read_expected``", "``egb_fetch_chk``: read burst of a frame with no
-   start held"
+   start held; read burst past its frame's end or after its cut"
    "``read_in_order``", "read burst not at the next record of its frame"
    "``read_length``", "read burst length other than 16 beats, the 4 KB page or
    the frame end"
    "``read_no_4k_cross``", "read burst too long, misaligned or crossing 4 KB"
-   "``read_fence``", "read burst presented before the fence allows its last
-   line"
+   "``fence_shown``", "read burst presented before the fence showed its last
+   line done since the take"
+   "``read_fence`` (checker only)", "read burst presented before the fence
+   allows its last line"
+   "``start_after_cut``", "start after a cut frame taken before that frame's
+   cut"
    "``read_outstanding``", "more read bursts open on AR and R than allowed"
    "``read_attributes``", "fixed AR attribute changed"
    "``frame_drained``", "frame not read and delivered in time with nothing
@@ -307,8 +479,15 @@ In the table below, the checker is named on the first row of its group.
    odd frame"
    "``write_attributes``", "fixed AW attribute changed"
    "``fence_reset``", "fence left its reset value before a response"
-   "``fence_frame``", "fence shows a frame other than that of the last
-   response"
+   "``fence_frame``, ``fence_frame_seq``", "fence shows a frame other than
+   that of the last response"
+   "``fence_move_step``", "fence moved other than to the next frame at its
+   first response"
+   "``fence_hold``", "fence changed its frame, reopened or counted back
+   between responses"
+   "``fence_close_pulse``", "closure pulse while the fence was closed, or
+   without closing it; fence closed without a closure pulse"
+   "``fence_lines``", "fence counts more lines than its frame holds"
    "``fence_lines_acked``", "fence counts a line not wholly acknowledged"
    "``fence_closed_acked``", "fence closed before its frame ended and was
    acknowledged"
@@ -400,22 +579,12 @@ credits, a buffer of 8 beats, 2 writes outstanding and a burst queue of 4
 entries (``BUF_WORDS``, ``WRITES_MAX``, ``AWQ_DEPTH``). Its frames are 8 or 10
 pixels by 1 or 2 lines at any base below 8 KB, so no read burst holds the last
 record of more than one line, as the specification's minimum width ensures at
-full size. ``make formal-depth`` gives the clocks from reset until each of
-three frames has closed with no wait in the environment. A bounded task
-checks a closure only at a depth of one more than its clock.
-
-.. csv-table::
-   :header-rows: 1
-   :widths: 20 24 36 20
-
-   "Frames", "Tasks", "Clocks to the first, second and third closure", "Depth
-   for three frames"
-   "64 by 1", "``short``", "69, 131, 193", "194"
-   "66 by 2", "``bmc``, ``pdr``", "104, 199, 294", "295"
-   "8 by 1", "small, ``model_dma_deep``", "27, 47, 67", "68"
-   "10 by 1", "small", "32, 57, 82", "83"
-   "8 by 2", "small", "37, 66, 95", "96"
-   "10 by 2", "small", "43, 78, 113", "114"
+full size. ``make formal-depth`` gives the clocks from reset until three
+frames have closed with no wait in the environment. The first frame closes at
+clock 69 with 64 by 1 frames and at 104 with 66 by 2, and the third at 193 and
+294. On the small model the third frame closes between clock 67 (8 by 1) and
+113 (10 by 2). A bounded task checks a closure only at a depth of one more
+than its clock.
 
 The read side of the small model is proved without a bound by
 ``model_dma_read``, which adds helper assertions that tie the harness's
@@ -425,10 +594,77 @@ and the records owed). The write side is proved by ``model_dma_write.write``
 with helper invariants on the writeback's credits, queues, burst builder, beat
 stage and framing. In both, every helper is an assertion of the same task,
 read by hierarchical names, and no assumption is added to the environment.
+The tasks ``model_dma_read.fence`` and ``model_dma_write.buffer``, ``wside``
+and ``all`` have no make target.
+
+Composition
+~~~~~~~~~~~
+
+``dv/formal/model_dma_joint.sby`` proves ``read_after_write``,
+``write_after_read`` and ``buffer_two_frames`` of the small model without a
+bound. Its top module ``model_dma_joint_fv`` instantiates the harness above
+with the read-side helpers and compiles the write-side helpers with
+``WRITE_INV``. Every assumption of the joint task is proved by another task.
+It assumes the helpers and assertions of the read and write tasks, which
+``model_dma_read.cut``, ``model_dma_read.order`` and ``model_dma_write.write``
+prove on the same harness. It assumes the fetch's lemma, ``fetch_fence_lemma``
+with ``ASSUME`` set on the fetch's start port, start take, AR and fence, which
+``fence_shown`` of ``fetch_fence.prove`` proves. Of the writeback it assumes
+the fence port rules, a move to the sequence number of the new frame, a fence
+frame that has passed records on, and that a frame owing the watched beat is
+not closed and, while the fence shows it, is open with ``lines_done`` at most
+the line of the beat's last record. ``wb_fence.lemma`` proves these as
+``fence_move_step``, ``fence_hold``, ``fence_reset``, ``fence_lines``,
+``fence_open_flag``, ``fence_close_pulse``, ``fence_frame_seq``,
+``fence_intake`` and ``fence_watched``. ``buffer`` also assumes
+``read_after_write`` and ``write_after_read``, which ``prove`` proves without
+assuming ``buffer_two_frames``.
+
+The writeback's lemma is restated in the harness's frame numbers. The fence
+frame is counted by the moves of the fence (``closed`` falling), which
+``fence_move_step`` shows to step one frame at a time through the model
+frames in start order. The helpers of the joint task (``joint_`` assertions)
+tie the fetch lemma's state to the harness's ring of frames, count the frames
+taken since the last one taken without the fence, and show that the fence has
+reached that frame whenever the lemma has seen ``closed`` low. The evidence
+that the lemma has collected (ahead, closed, lines) then holds of the fence
+frame now. A debt lies inside its frame and the records that the frame passes
+on, is owed by a frame taken since the last unfenced take, and has its AW sent
+exactly when the write pointer has passed it.
+
+``read_after_write`` then follows. If frame r presents a burst over a beat
+that an earlier frame o still owes, the fetch's lemma gives evidence about
+r - 1, which the helpers carry to the fence frame now, and the writeback's
+lemma puts the fence at o or earlier, open and not past the beat's line. The
+two meet only when o is r - 1 with both frames of the same geometry, where the
+lines contradict. ``write_after_read`` follows from the debt helpers, because
+a later frame reads the beat only once the debt is settled. The task
+``buffer`` adds the W-side helpers of ``dv/formal/model_dma_wbuf_inv.sv``
+(``BUFFER_INV``) as assertions. A frame that has read lies at most one frame
+past the fence, every frame before the fence frame is closed, and a closed
+frame has sent all its W beats, so the records that wait for W belong to the
+fence frame and the one after it.
+
+The argument is not circular. The fetch's lemma is proved with the fence as a
+free input and the writeback's with a free engine and memory, so neither proof
+assumes anything of the other unit. In the joint task each lemma constrains
+only its own unit's outputs. The fence that the fetch reads is a register of
+the writeback, set by responses of earlier clocks, and the records that the
+writeback receives come from the engine, not from the fetch. The restatement
+in frame numbers is not proved. ``model_dma_joint.glue`` checks it, and the
+fetch's lemma, as assertions on the joint model for 20 clocks from reset.
+
+Results
+~~~~~~~
+
+``make formal`` runs the joint tasks only after ``formal-wb_fence.lemma``,
+``formal-fetch_fence.prove`` and the read and write tasks have passed, and
+``buffer`` only after ``prove``. Each joint task has a limit of 300 s. CPU
+seconds are given where the task's target was timed.
 
 .. csv-table::
    :header-rows: 1
-   :widths: 26 26 24 24
+   :widths: 28 28 24 20
 
    "Task", "Properties", "Result", "Make target"
    "``model_dma.bmc`` (full model, smtbmc bitwuzla)", "all twelve", "pass to
@@ -445,32 +681,31 @@ read by hierarchical names, and no assumption is added to the environment.
    1)", "``write_in_order``, ``write_once``, ``closed_after_writes``,
    ``frames_in_order``, ``burst_queue_room``", "pass,
    unbounded", "``formal-model_dma_write.write``"
-   "``model_dma.pdr``, ``model_dma.small_pdr`` (abc pdr)", "all
-   twelve", "undecided at the 300 s limit, none proved (known
-   failure)", "``formal-known``"
+   "``model_dma_joint.prove`` (small, smtbmc bitwuzla, k = 2)",
+   "``read_after_write``, ``write_after_read``", "pass, unbounded, 118 CPU
+   s", "``formal-model_dma_joint.prove``"
+   "``model_dma_joint.buffer`` (small, smtbmc bitwuzla, k = 2)",
+   "``buffer_two_frames`` and the W-side helpers", "pass, unbounded, 204 CPU
+   s", "``formal-model_dma_joint.buffer``"
+   "``model_dma_joint.glue`` (small, smtbmc bitwuzla)", "the restated
+   writeback lemma and the fetch's lemma", "pass to 20 cycles, 96 CPU
+   s", "``formal-model_dma_joint.glue``"
+   "``model_dma.pdr`` (full model, abc pdr)", "all twelve", "undecided at the
+   300 s limit, none proved (known failure)", "``formal-known``"
    "``model_dma.small_bmc`` (small, smtbmc bitwuzla, 114 cycles)", "all
    twelve", "undecided at the 3,600 s limit, no failure in 32
    cycles", "``formal-long`` (fails)"
-   "``model_dma_deep.<assertion>``, twelve tasks (8 by 1 frames, abc bmc3, 68
-   cycles)", "one each", "undecided at the 300 s limit, no failure in 24 to 62
-   cycles", "``formal-long`` (fails)"
 
-The first five tasks run in ``make formal``. ``read_after_write``,
-``write_after_read`` and ``buffer_two_frames`` are therefore checked only to
-23 cycles at full size, 34 with one-line frames and 32 in the small model. On
-8 by 1 frames alone, ``model_dma_deep`` checks them to 30, 24 and 36 cycles.
-No bound holds a whole frame of 66 by 2 or three frames of any size. The
-tasks ``model_dma_read.fence`` and ``model_dma_write.all``, ``buffer`` and
-``wside`` hold further helpers toward these three properties and have no make
-target, because their induction steps fail. The helpers still missing tie
-the fetch's fence gate to the lines that the fence has acknowledged of the
-watched write, and the W beats to the writeback's W queue and buffer.
+All twelve properties are thus proved without a bound on the small model. At
+full size they are checked only to 23 cycles, and to 34 with one-line frames,
+so no bound holds a whole frame of 66 by 2 or three frames of any size.
 
 ``model_dma.order`` (``short`` without ``closed_after_writes``, abc bmc3, 4
 cycles), ``small_abc`` (all twelve), ``small_bounds`` (``buffer_two_frames``
 and ``burst_queue_room``) and ``small_cut`` (``read_after_cut``), the last
 three on the small model to 114 cycles with a 1,800 s limit, serve only the
-fault checks.
+fault checks, as does ``model_dma_deep.burst_queue_room`` (8 by 1 frames, abc
+bmc3, 68 cycles, 300 s limit).
 
 .. csv-table::
    :header-rows: 1
@@ -480,9 +715,8 @@ fault checks.
    each copy"
    "``model_fence_bypass``, ``_small``, ``_bounds``, ``_deep``", "the fetch
    takes every fence as open", "``short``, ``read_after_write``, 23.
-   ``small_abc``, the same, 23. ``small_bounds``, not caught in 36 cycles at
-   the 1,800 s limit. ``model_dma_deep.buffer_two_frames``, not caught in 35
-   cycles at the 300 s limit"
+   ``small_abc``, the same, 23. ``fetch_fence.prove``, helper ``gate_shown``,
+   11. ``fetch_fence.prove_full``, the same, 11"
    "``model_read_repeat``, ``_small``, ``_unbounded``", "each read burst after
    the first starts one beat early", "``bmc``, ``read_in_order``, 16.
    ``small_abc``, ``read_in_order`` and ``read_after_write``, 16.
@@ -509,32 +743,29 @@ fault checks.
    "``model_start_before_cut``, ``_unbounded``, ``_deep``", "a start after a
    cut frame also takes effect once that frame has issued its last read,
    without its cut", "``small_cut``, ``read_after_cut``, 29.
-   ``model_dma_read.cut``, helper ``cut_seen``, 17.
-   ``model_dma_deep.read_after_cut``, not caught in 31 cycles at the 300 s
-   limit"
+   ``model_dma_read.cut``, helper ``cut_seen``, 17. ``fetch.prove``,
+   ``start_after_cut``, 2"
    "``model_stale_cut``, ``_unbounded``, ``_deep``", "a start never forgets a
    cut it has seen (Model memory traffic, Ordering rules, rule
-   12)", "``small_cut``, not caught in 41 cycles at the 1,800 s limit.
-   ``model_dma_read.cut``, helper ``cut_seen``, 18.
-   ``model_dma_deep.read_after_cut``, not caught in 39 cycles at the 300 s
-   limit"
+   12)", "``fetch.prove``, helper ``cut_seen``, 3. ``model_dma_read.cut``,
+   helper ``cut_seen``, 18. ``fetch.prove_small``, helper ``cut_seen``, 3"
    "``model_queue_short``, ``_kind``, ``_deep``", "the burst queue holds a
    quarter of the entries that the credits reserve", "``small_bounds``,
    ``burst_queue_room``, 18. ``model_dma_write.write``, ``burst_queue_room``
    and ``inv_awq_pointers``, induction step.
    ``model_dma_deep.burst_queue_room``, 18"
 
-``formal-faults`` therefore fails on the five rows not caught, and 38 of the
-43 rows of ``dv/formal/faults.txt`` make their task fail. A counterexample to
-``buffer_two_frames`` needs three frames read and passed on, and one of
-``model_stale_cut`` needs two cut frames before the third reads, so no fault
-shows that the bounded tasks would catch either. ``read_once`` and
-``write_once`` have no fault of their own, because the faults that break them
-fail ``read_in_order`` or ``write_in_order`` first. The faults of the
-k-induction tasks fail a helper in the base case, a trace from reset, before
-the property that they target. ``test-dma`` fails on each of the seven
-distinct faults of the full model. The faults of the small model were not run
-in simulation.
+Every one of the 47 rows of ``dv/formal/faults.txt`` (28 above and 19 under
+`Unit fault checks`_) makes its task fail. The joint tasks assume both
+lemmas, so a fault in either unit's fence shows in that unit's lemma task, not
+in ``prove`` or ``buffer``, and its copies name the fetch's own tasks, which
+reach the fault within a few clocks of the take. ``glue`` does not catch
+``model_fence_bypass`` in its 20 clocks, because no frame reads under the
+fence that early. No planted fault fails ``buffer_two_frames`` itself.
+``read_once`` and ``write_once`` have no fault of their own, because the
+faults that break them fail ``read_in_order`` or ``write_in_order`` first.
+``test-dma`` fails on each of the seven distinct faults of the full model. The
+faults of the small model were not run in simulation.
 
 The checker ``egb_model_dma_chk`` states the joint properties in ``test-top``
 and ``test-dma``, watching the AXI channels and the records between the units
@@ -545,7 +776,8 @@ response of its writes, and frames reach the writeback in the order of their
 starts. The bound of four open frames, an assumption of the proof, is
 asserted by ``egb_frame_ctrl_chk`` at every fetch start in ``test-top``,
 together with the rule that the writeback never closes a frame that is not
-open.
+open. The ``joint_`` helpers and the restated writeback lemma have no checker
+assertion, and the two fence lemmas are stated by the unit checkers.
 
 .. csv-table::
    :header-rows: 1
@@ -643,23 +875,33 @@ within 60 minutes, so the target does not pass.
 Limits
 ------
 
-The fetch and writeback proofs of their own are bounded to 30 cycles (fetch,
-36 for one-line frames) and 16 (writeback), so they say nothing about states
-first reached later, such as frames past the third, a full write queue or the
-16th outstanding write. The harnesses use sizes far below the specification's
-minimum of 64 by 32 (the writeback runs 6-record frames), so lines of 32 or
-more pairs are covered only through the fetch, with 32 to 64 pairs per line
-and 1 to 3 lines. The progress proof uses a single line of 64 pixels, and the
-drain bound of larger frames is not proved.
+The proofs leave the following open.
 
-The saturation of the error counters is proved, but no planted fault shows
-that the proof would catch a wrap, because a counterexample needs 65,535
-events.
-
-The fetch proof cannot produce a stale cut (Model memory traffic, Ordering
-rules, rule 12), because its harness gives every start after a cut
-``fc_fetch_prev_cut``. Only ``rule12_stale_cut`` of ``test-dma`` and the joint
-task ``model_dma_read.cut`` show it.
-
-The limits of the joint proof are given under `Fetch and writeback
-together`_.
+* The composition rests on the writeback's lemma restated in the joint
+  harness's frame numbers. The translation is argued under `Composition`_ and
+  checked by ``model_dma_joint.glue`` for 20 clocks only.
+* The writeback's own proof (``writeback.bmc``) is bounded to 16 clocks, so
+  ``write_split``, ``write_no_4k_cross``, ``write_strobe``,
+  ``write_last_beat``, ``write_attributes``, ``report_acked`` and
+  ``report_in_order`` are not proved without a bound at full size, and states
+  first reached later, such as a full write queue or the 16th outstanding
+  write, are not checked. Its fence properties are proved without a bound
+  only at the small model's size (``wb_fence.lemma``).
+* ``fetch.progress`` (``frame_drained``) is a bounded response, checked for
+  60 clocks on a single 64 by 1 frame after reset, which drains in 56. abc
+  pdr, with the harness's other properties assumed, ends undecided at its
+  300 s limit after 24 of those 56 clocks, and k-induction would need a
+  helper for the state of every clock of the frame. Larger and later frames,
+  fence waits and cuts are outside the check.
+* The joint properties are proved without a bound only on the small model.
+  ``model_dma.pdr`` on the full model stays in ``formal-known``, and the full
+  model is checked only by ``model_dma.bmc`` and ``short``.
+* The joint proof leaves out record data, the line map and the frame
+  controller and engine RTL, because it states their rules as an environment.
+* The harnesses use sizes far below the specification's minimum of 64 by 32.
+  Lines of 32 or more pairs are covered only through the fetch, with 32 to 64
+  pairs per line and 1 to 3 lines, and the writeback's own proof runs
+  6-record frames.
+* The saturation of the error counters is proved, but no planted fault shows
+  that the proof would catch a wrap, because a counterexample needs 65,535
+  events.
