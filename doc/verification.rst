@@ -1045,9 +1045,12 @@ planted-fault rows with their baselines 1,272.
 Limits
 ------
 
-Every proved property is also a checker assertion in simulation, and there it
-is only as thorough as the stimulus of ``test-regs``, ``test-dma`` and
-``test-top``.
+Every proved property except ``fence_intake`` and ``fence_watched`` of the
+writeback's fence lemma is also a checker assertion in simulation, and there
+it is only as thorough as the stimulus of ``test-regs``, ``test-dma`` and
+``test-top``. For those two the writeback checker asserts the fence's frame
+and its acknowledged lines instead (`Formal proofs`, Assertions in
+simulation).
 
 The fixed-point engine model and the double-precision model were written from
 the same reading of the specification, so a misreading shared by both shows
