@@ -6,14 +6,14 @@
 read_slang -F gold/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer*
+blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer* egb_fifo* egb_zone_lookup*
 flatten
 
 [gate]
 read_slang -F gate/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer*
+blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer* egb_fifo* egb_zone_lookup*
 flatten
 
 [script]
