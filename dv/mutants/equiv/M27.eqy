@@ -1,7 +1,7 @@
 # the fault is a reset value, so sim writes the state after one reset
 # cycle back as initial values, which the proofs then start from
-# units that never see the fetch snapshot become boxes, and their inputs
-# are proved equal like any other net
+# units and FIFOs that never see the fetch snapshot become boxes, and their
+# inputs are proved equal like any other net
 [gold]
 read_slang -F gold/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
@@ -35,6 +35,14 @@ gate-nomatch *fc_fetch_snap
 # one partition per net rather than per bit
 [collect egb_top]
 join *
+
+# the snapshot pair goes to the word-level solver, which proves it in seconds
+# where bit-level SAT takes more than a minute
+[strategy word]
+use sby
+depth 1
+engine smtbmc bitwuzla
+apply egb_top.u_frame_ctrl.snap_q
 
 [strategy sat]
 use sat
