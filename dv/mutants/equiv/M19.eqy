@@ -30,6 +30,10 @@ gate-nomatch prev_valid_q
 gold-nomatch fence_ok
 gate-nomatch fence_ok
 
+# one partition per net rather than per bit
+[collect egb_fetch]
+join *
+
 [strategy sat]
 use sat
 depth 1
