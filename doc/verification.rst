@@ -796,8 +796,9 @@ must fail.
      - k-induction (`Formal proofs`, Writeback tail flag)
    * - M27
      - ``mutant-equiv-m27``
-     - equivalence at the top level, with the blender as a box like the
-       other units that never see the fetch's snapshot
+     - equivalence at the top level, with the blender, the FIFOs and the
+       zone lookup as boxes like the other units that never see the fetch's
+       snapshot
    * - M29
      - ``mutant-equiv-m29``
      - two facts on the frame controller by k-induction, below
@@ -1005,6 +1006,12 @@ beside the rows, so that targets that build the same harness build it once.
 The proof of M42 gives the shadow copy's next state (``cfg_shadow_d``) to the
 word-level solver, because bit-level SAT had not proved that net after 30
 minutes in either the proof or its control.
+The proof of M27 also boxes the FIFOs and the zone lookup, which the fault
+does not reach, and gives the frame controller's snapshot registers
+(``snap_q``) to the word-level solver, which proves them in about 20 seconds
+where bit-level SAT took more than a minute. The proof of M19 forms one
+partition per net instead of one per bit, which cuts its 1,238 partitions to
+155. Both controls still fail in the same partitions.
 
 .. list-table::
    :header-rows: 1
@@ -1017,6 +1024,12 @@ minutes in either the proof or its control.
      - not measured in full: the proof and the control of M42 were stopped
        after more than 30 minutes each (``make -j3 mutants``)
      - 2,980
+   * - ``mutant-equiv-m27``, in ``mutants``
+     - 665 in that run, 408 on the registered frame controller
+     - 221
+   * - ``mutant-equiv-m19``, in ``mutants``
+     - 247 in that run, 205 on the new fence gate
+     - 56
    * - ``formal``
      - not measured apart, recipes unchanged
      - 1,649
@@ -1041,6 +1054,17 @@ cores, which took 49.5 minutes. The two-core figure has not been measured.
 The top-level cases take 1,289 CPU seconds in the simulator
 (``test-top``), 556 on the coverage build and 52 in ``noise-top``, and the
 planted-fault rows with their baselines 1,272.
+
+The rows of ``mutant-equiv-m27`` and ``mutant-equiv-m19`` come from one run
+of each target (proof and control) before and after the change of its proof
+file, as the CPU time of every process that the recipe lines waited for. For
+M27 before the change, the figure is the process time that eqy reports, which
+agreed within two seconds with the recipe figure where both were taken.
+
+The top-level harness stays at -O2. Built at -O3, it took 18.7 CPU seconds
+to build against 16.6, and ``top_gate_blender_late`` with
+``top_chroma_drift`` took 74.2 CPU seconds in ``test-top`` against 69.2
+(one run each).
 
 Limits
 ------
