@@ -1006,6 +1006,7 @@ beside the rows, so that targets that build the same harness build it once.
 The proof of M42 gives the shadow copy's next state (``cfg_shadow_d``) to the
 word-level solver, because bit-level SAT had not proved that net after 30
 minutes in either the proof or its control.
+
 The proof of M27 also boxes the FIFOs and the zone lookup, which the fault
 does not reach, and gives the frame controller's snapshot registers
 (``snap_q``) to the word-level solver, which proves them in about 20 seconds
@@ -1025,10 +1026,10 @@ partition per net instead of one per bit, which cuts its 1,238 partitions to
        after more than 30 minutes each (``make -j3 mutants``)
      - 2,980
    * - ``mutant-equiv-m27``, in ``mutants``
-     - 665 in that run, 408 on the registered frame controller
-     - 221
+     - 665 in the earlier run, 480 on the final frame controller
+     - 242
    * - ``mutant-equiv-m19``, in ``mutants``
-     - 247 in that run, 205 on the new fence gate
+     - 247 in the earlier run, 205 on the new fence gate
      - 56
    * - ``formal``
      - not measured apart, recipes unchanged
@@ -1056,15 +1057,16 @@ The top-level cases take 1,289 CPU seconds in the simulator
 planted-fault rows with their baselines 1,272.
 
 The rows of ``mutant-equiv-m27`` and ``mutant-equiv-m19`` come from one run
-of each target (proof and control) before and after the change of its proof
-file, as the CPU time of every process that the recipe lines waited for. For
-M27 before the change, the figure is the process time that eqy reports, which
-agreed within two seconds with the recipe figure where both were taken.
+of each target (proof and control) with the former and with the new proof
+file, as the CPU time of every process that the recipe lines waited for. The
+other figures in those rows and the rest of the table are from the earlier
+``make -j3 ci`` and were not measured again, and ``make mutants`` has not
+been run in full on the final RTL.
 
 The top-level harness stays at -O2. Built at -O3, it took 18.7 CPU seconds
 to build against 16.6, and ``top_gate_blender_late`` with
 ``top_chroma_drift`` took 74.2 CPU seconds in ``test-top`` against 69.2
-(one run each).
+(one run each, before the last change of the engine).
 
 Limits
 ------
