@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+import jobslots  # noqa: E402
 
 
 def read_faults(path):
@@ -44,6 +49,7 @@ def main():
     parser.add_argument("--list", default="dv/formal/faults.txt")
     parser.add_argument("--build", default="build/formal/faults")
     parser.add_argument("--sby", default="sby")
+    parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
@@ -55,17 +61,14 @@ def main():
         if not faults:
             sys.exit("no fault matches")
 
-    missed = []
-    for fault in faults:
+    def check(fault):
         work = build / fault["name"]
         if work.exists():
             shutil.rmtree(work)
         try:
             sby_copy = plant(fault, root, work)
         except RuntimeError as error:
-            print(f"{fault['name']}: not planted, {error}")
-            missed.append(fault["name"])
-            continue
+            return f"{fault['name']}: not planted, {error}", True
         run = subprocess.run(
             [args.sby, "-f", "-d", str(work / "run"), str(sby_copy), fault["task"]],
             stdout=subprocess.PIPE,
@@ -79,11 +82,19 @@ def main():
         # from reset and is reported apart
         induction_failed = "returned FAIL for induction" in run.stdout
         if run.returncode == 2 and failed:
-            print(f"{fault['name']}: caught, {caught}")
-        elif run.returncode == 4 and failed and induction_failed:
-            print(f"{fault['name']}: induction step fails, {caught}")
-        else:
-            print(f"{fault['name']}: NOT caught (sby exit {run.returncode})")
+            return f"{fault['name']}: caught, {caught}", False
+        if run.returncode == 4 and failed and induction_failed:
+            return f"{fault['name']}: induction step fails, {caught}", False
+        return f"{fault['name']}: NOT caught (sby exit {run.returncode})", True
+
+    # the rows take job slots from the calling make, each row one solver
+    slots = jobslots.JobSlots(args.jobs)
+    missed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(slots.width, 1)) as pool:
+        results = list(pool.map(lambda fault: slots.run(check, fault), faults))
+    for fault, (line, miss) in zip(faults, results):
+        print(line)
+        if miss:
             missed.append(fault["name"])
 
     if missed:

@@ -72,7 +72,7 @@ $(FORMAL_KNOWN_TARGETS): formal-known-%:
 
 # every planted fault must make its proof fail
 formal-faults:
-	python3 dv/formal/faults.py --build $(FORMAL_BUILD)/faults --sby $(SBY)
+	python3 dv/formal/faults.py --build $(FORMAL_BUILD)/faults --sby $(SBY) --jobs 2
 
 # clocks from reset until three frames have closed, with no wait in the environment, for the
 # smallest frame (the short task's 64 by 1) and the largest (the bmc task's 66 by 2), and for
