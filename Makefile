@@ -19,7 +19,7 @@ include syn/pnr/rules.mk
 .PHONY: ci ci-run lint lint-verilator lint-slang elab test synth synth-unit equiv-unit clean
 
 # the longest runs first, so that make -j keeps every core busy to the end
-CI_GOALS := mutants formal coverage test lint elab
+CI_GOALS := mutants formal formal-faults coverage test lint elab
 ci-run: $(CI_GOALS)
 
 # make ci logs the CPU time of every recipe line and prints it per target, per top-level case
