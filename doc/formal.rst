@@ -23,7 +23,8 @@ not from the RTL.
    "``make formal-long``", "``model_dma.small_bmc``, with a 3,600 s
    limit", "no"
    "``make formal-faults``", "each fault of ``dv/formal/faults.txt`` on a copy
-   of its unit. Fails unless the named task fails", "no"
+   of its unit, the rows side by side on make's job slots. Fails unless the
+   named task fails", "yes"
    "``make formal-depth``", "the joint harness in the simulator, counting the
    clocks until three frames have closed", "no"
    "``make formal-<file>.<task>``", "one task, for example ``make
