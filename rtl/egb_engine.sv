@@ -2,7 +2,7 @@ module egb_engine
   import egb_pkg::*;
   import egb_engine_pkg::*;
 #(
-    parameter int unsigned WB_CREDITS  = 128,
+    parameter int unsigned WB_CREDITS  = 64,
     parameter int unsigned OUT_CREDITS = 64
 ) (
     input  logic                            clk,
