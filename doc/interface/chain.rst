@@ -718,7 +718,7 @@ pixel of its frame before it, the unit copies ``cfg.width``,
 ``eng_snap[parity]``. The copy holds for the frame, for both the results and
 the classes. The unit does not read ``eng_snap`` on the class side.
 ``denoise_gate_start`` is high for one clock in the clock after each such
-copy. The top level counts these pulses to hold a frame's first pixel at the
+copy. The frame controller counts these pulses to hold a frame's first pixel at the
 engine's input while two frames have entered the engine whose settings the
 blender has not yet copied.
 

@@ -468,4 +468,4 @@ that. At one pixel per clock, with every credit returned in the cycle its
 output leaves, a pair holds its output credits for about 13 cycles and its
 writeback credit for about 31, so the engine holds about 13 output credits
 and 16 writeback credits, and the defaults (``OUT_CREDITS`` = 64,
-``WB_CREDITS`` = 128) leave the rest to the consumers' own return latency.
+``WB_CREDITS`` = 64) leave the rest to the consumers' own return latency.
