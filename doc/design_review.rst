@@ -416,3 +416,71 @@ it.
        (`Microarchitecture`, layout).
      - ``make pnr`` (outside CI): every unit met at WC and BC, least setup
        slack +5.3 ps (denoise blender)
+   * - N26
+     - A pixel waits in the engine's pixel skid for its record, with the line
+       map bit that it took at the frame controller's output register, while
+       the writeback reports its line done after a cut (``top_cut_invalidate``,
+       frames 7 to 11), or reports a write error for it. The pixel was issued
+       with the stale bit.
+     - high
+     - The map bit travels beside the pixel and the engine applies every map
+       change to its skid entries. A start that invalidates the map waits for
+       the skid to empty (`Microarchitecture`, unit interfaces).
+     - ``make test-top``: ``top_cut_invalidate``, and the top-level checker
+       assertion that every pixel issued from the skid carries its line's map
+       bit, which fired on a copy without the skid update
+   * - N27
+     - With the pixel skid, the first pixel of a frame leaves the frame
+       controller while the previous frame's cut marker still waits in the
+       skid, so a further start reached the fetch while the earlier one was
+       held there (``top_gate_blender_runs``).
+     - high
+     - The frame controller commits the next frame only after the engine's
+       start-of-frame pulse (``eng_fc_sof``), or after the output stage took
+       a bypass frame's first pixel.
+     - ``make test-top``: ``top_gate_blender_runs`` and
+       ``top_gate_blender_runs6``, with the fetch checker's assertion that no
+       read burst issues for a frame without a held start
+   * - N28
+     - The fence showed ``closed`` low before the first frame after reset
+       was taken, so the fetch's record of a closed-low fence was already set
+       when that frame, read without the fence, was taken.
+     - medium
+     - The record is cleared at every take of a frame read without the fence,
+       the first after reset included (`Model memory traffic`, line fence).
+     - ``make formal``: ``fetch_fence.prove`` and ``fetch_fence.prove_full``
+   * - N29
+     - The output stage's ready followed the frame controller's bypass pixel
+       through five gates and returned to the frame controller, so the path
+       crossed two unit boundaries in one clock.
+     - medium
+     - The output stage takes bypass pixels through a two-entry input skid.
+     - ``make pnr`` (outside CI) for the output stage and the frame
+       controller, and ``make test-top`` (the ``top_bypass*`` and
+       ``top_model_after_bypass*`` cases)
+   * - N30
+     - The first frame after reset, or after a bypass run, is cut ten pixels
+       into its first line, so it writes a single burst at the cut. If the
+       fence showed it closed from its first response on, the next frame
+       would never see ``closed`` low and never read.
+     - none, the case passes
+     - No change. The writeback shows ``closed`` low in the clock of every
+       move of the fence, and the lemma proves it (`Formal proofs`,
+       ``fence_move_step``).
+     - ``make test-top``: ``top_first_frame_cut_short`` (every frame done),
+       and ``make formal``: ``wb_fence.lemma``
+   * - N31
+     - The engine's default ``WB_CREDITS`` was 128, against the writeback's
+       64 beats, so an engine built with its default would overrun the
+       writeback's buffer.
+     - low
+     - The default is 64 in both units.
+     - No run uses the default. The top level, the layout and every
+       testbench set ``WB_CREDITS`` to 64
+   * - N32
+     - The specification said that the top level counts the blender's
+       start pulses, which the frame controller now counts.
+     - low
+     - The specification names the frame controller.
+     - ``make test-stats-gate`` and the frame controller's checker in
+       ``make test-top`` cover the hold

@@ -833,9 +833,12 @@ order, so the join stays, and the row is waived because the argument is not
 proved.
 
 M38 plants the same fault on the same line as M01, because the draw does not
-skip lines that the table already holds. M33, M35 (engine) and M39 (tracker)
-are dropped, because the RTL holds none of their lines, and they stay in the
-table. M52 to M54 are caught by the statistics testbench's cycle watchdog,
+skip lines that the table already holds. Eleven rows are dropped, because the
+RTL holds none of their lines: M33, M35 (engine) and M39 (tracker) since the
+engine and the tracker were restaged, and M47 (morphology), M61, M62 (mask
+fork), M78, M79, M81 (engine), M87 (shadow classifier) and M89 (statistics)
+since those units take their inputs through skid buffers. They stay in the
+table. No rows have been drawn on the skid buffers themselves. M52 to M54 are caught by the statistics testbench's cycle watchdog,
 after it has already reported mismatches. M69 is caught only by
 ``test-stats-gate``. No top-level case can catch it, because at the top the
 blender takes a frame's first result before the statistics unit takes the
@@ -888,19 +891,19 @@ the dropped beats, and every ended frame is done within the recovery time.
      - four good frames bit exact
      - ``test-stress``
    * - ``top_blank_min_64x32``
-     - 708 beats inside the block at frame 1, 65,944 at most, 8,602 dropped
+     - 709 beats inside the block at frame 1, 61,524 at most, 7,201 dropped
      - ``test-top``
    * - ``stress_blank_min_64x32_vblank``
-     - 765 beats to 14,938, 1,507 dropped
+     - falls behind and overflows, bit exact given the dropped beats
      - ``test-stress``
    * - ``stress_blank_min_3840x32``
-     - 35,178 beats to 207,783, 41,377 dropped
+     - falls behind and overflows, bit exact given the dropped beats
      - ``test-stress``
    * - ``stress_blank_min_3840x32_vblank``
-     - 31,569 beats to 86,293, 50,988 dropped
+     - falls behind and overflows, bit exact given the dropped beats
      - ``test-stress``
    * - ``top_blank_min_3840x32``
-     - 3,556 beats dropped, passes
+     - 3,558 beats dropped, passes
      - ``test-top``
    * - ``stress_blank_chain_3840x32_3x3`` and ``_5x5`` at 6 and 7 lines
      - 27,299 and 42,659 beats inside the block at every output start of
