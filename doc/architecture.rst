@@ -555,6 +555,13 @@ receiver's share. Synthesis of a unit, for ``synth-unit``, ``equiv-unit`` and
 the layout, reads the same SDC file, so its slack estimate times the paths
 between units too.
 
+The maximum delays count from the ideal clock, while each unit's layout clocks
+its registers at its own insertion. A receiver whose clock tree is deeper than
+its driver's therefore gets the difference of the two insertions as setup
+time that a balanced top-level tree would not give it, about 250 ps from the
+chain entry into the denoise blender. This is a known issue (Design review,
+N33).
+
 .. list-table::
    :header-rows: 1
    :widths: 25 15 60

@@ -9,6 +9,11 @@ by ``make test-stress`` outside CI. Every change is covered by a test in
 ``make ci`` except R9f, N23 and N25, which only the synthesis, equivalence
 and layout runs outside CI show.
 
+The registers at the boundaries between units changed the architecture and
+were reviewed in the same way. N26 to N33 give the cases that the review and
+the tests of that change found. N30 was shown not to fail, and N33 has no fix
+yet.
+
 The table gives each case with its change and the test or run that covers
 it.
 
@@ -415,7 +420,7 @@ it.
      - The port delays of every net between two units add up to one period
        (`Microarchitecture`, layout).
      - ``make pnr`` (outside CI): every unit met at WC and BC, least setup
-       slack +5.3 ps (denoise blender)
+       slack +70.1 ps (model writeback)
    * - N26
      - A pixel waits in the engine's pixel skid for its record, with the line
        map bit that it took at the frame controller's output register, while
@@ -484,3 +489,19 @@ it.
      - The specification names the frame controller.
      - ``make test-stats-gate`` and the frame controller's checker in
        ``make test-top`` cover the hold
+   * - N33
+     - The port budgets count the maximum delays from the ideal clock, while
+       the layout of each unit clocks its registers at its own insertion. With
+       the top level balancing the registers of all units, a net from a unit
+       of small insertion into one of large insertion has up to the difference
+       of the two insertions of setup left unchecked, about 250 ps from the
+       chain entry (170 ps at WC) into the denoise blender (420 ps).
+     - medium
+     - None yet. Counting the maximum delays from a register's clock as well,
+       with a registered launch of 404 ps, left the frame controller 2.3 ps
+       short at WC on the snapshot select of ``fc_fetch_snap``, and the
+       writeback's write error pulse, which follows ``m_axi_model_bresp``
+       through gates, without time. Both paths need a register or a budget of
+       their own before the change can be signed off.
+     - ``make pnr`` (outside CI) with the present budget, listed under known
+       issues

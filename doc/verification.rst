@@ -991,85 +991,77 @@ LVS is run.
 CI run time
 -----------
 
-``make ci`` runs ``mutants``, ``formal``, ``coverage``, ``test``, ``lint`` and
-``elab``, the longest first, and runs every recipe line through
+``.ci/run`` installs what the tests need and runs ``make ci`` with one job
+per core. ``make ci`` runs ``mutants``, ``formal``, ``formal-faults``,
+``coverage``, ``test``, ``lint`` and ``elab``, the longest first, and the case
+runner, the planted-fault runner and the formal fault checks take their job
+slots from make's jobserver. Every recipe line runs through
 ``dv/common/cpu_shell.sh``, which adds the line's CPU time (user and system
 time of every process that the line waited for) to ``build/cpu/recipes.txt``.
 At the end of the run, also after a failure, ``dv/common/cpu_table.py`` prints
-the CPU seconds per target, per recipe, per top-level case (from the
-``seconds.txt`` that the case runner writes beside its logs) and per planted
-fault (from ``build/mutants/seconds.txt``), the longest first and with totals.
-A recipe is counted under the first target in that order that needs it. A
-figure that the run did not write is printed as missing. The figures below
-come from these tables.
+the CPU seconds per target, per recipe, per top-level case and per planted
+fault, the longest first and with totals. A recipe is counted under the first
+target in that order that needs it, and a figure that the run did not write
+is printed as missing.
 
 The run must stay within 7,500 CPU seconds. The planted-fault runner runs
-every row's target on the unchanged design in one copy of the tree, in turn,
-beside the rows, so that targets that build the same harness build it once.
-The proof of M42 gives the shadow copy's next state (``cfg_shadow_d``) to the
-word-level solver, because bit-level SAT had not proved that net after 30
-minutes in either the proof or its control.
+every row's target on the unchanged design once, in one copy of the tree,
+beside the rows. The equivalence proofs of the planted faults box the units
+and submodules that their fault does not reach, and give wide registers to
+the word-level solver (M27's ``snap_q``, M42's ``cfg_shadow_d``), and the
+proof of M19 forms one partition per net.
 
-The proof of M27 also boxes the FIFOs and the zone lookup, which the fault
-does not reach, and gives the frame controller's snapshot registers
-(``snap_q``) to the word-level solver, which proves them in about 20 seconds
-where bit-level SAT took more than a minute. The proof of M19 forms one
-partition per net instead of one per bit, which cuts its 1,238 partitions to
-155. Both controls still fail in the same partitions.
+Both runs below were made on fresh clones of the final tree with an empty
+HOME, side by side on one eight-core machine, each pinned to its own cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 38 38
+
+   * - Command
+     - Wall time
+     - CPU time (user and system)
+   * - ``taskset -c 2-7 .ci/run`` (six cores)
+     - 20 minutes 28 seconds, passed
+     - 6,332 s
+   * - ``taskset -c 0,1 .ci/run`` (two cores)
+     - TWOCOREWALL
+     - TWOCORECPU
+
+The eight-core time of the final tree was not measured, because the two runs
+above shared the machine. The CPU seconds per target of the six-core run:
+
+.. list-table::
+   :header-rows: 1
 
    * - Target
-     - Before, CPU seconds
-     - After, CPU seconds
+     - CPU seconds
+     - Largest parts
    * - ``mutants``
-     - not measured in full: the proof and the control of M42 were stopped
-       after more than 30 minutes each (``make -j3 mutants``)
-     - 2,980
-   * - ``mutant-equiv-m27``, in ``mutants``
-     - 665 in the earlier run, 480 on the final frame controller
-     - 242
-   * - ``mutant-equiv-m19``, in ``mutants``
-     - 247 in the earlier run, 205 on the new fence gate
-     - 56
-   * - ``formal``
-     - not measured apart, recipes unchanged
-     - 1,649
+     - 1,997
+     - rows with their baselines 1,036, ``mutant-equiv-m22`` 464,
+       ``mutant-equiv-m27`` 227
    * - ``test``
-     - not measured apart, recipes unchanged
-     - 1,592
+     - 1,593
+     - ``test-top`` 1,344
+   * - ``formal``
+     - 1,375
+     - ``writeback.bmc`` 277, ``model_dma_joint.buffer`` 227
+   * - ``formal-faults``
+     - 746
+     -
    * - ``coverage``
-     - not measured apart, recipes unchanged
-     - 742
-   * - ``lint``
-     - not measured apart, recipes unchanged
-     - 10
-   * - ``elab``
-     - not measured apart, recipes unchanged
-     - 0.4
+     - 594
+     - the cases 490, the coverage build 96
+   * - ``lint``, ``elab``
+     - 5
+     -
    * - whole run, make included
-     - 7,928 on two cores and 10,637 on eight cores (earlier CI runs)
-     - 6,989
+     - 6,322
+     -
 
-The figures after the change come from one ``make -j3 ci`` on eight shared
-cores, which took 49.5 minutes. The two-core figure has not been measured.
-The top-level cases take 1,289 CPU seconds in the simulator
-(``test-top``), 556 on the coverage build and 52 in ``noise-top``, and the
-planted-fault rows with their baselines 1,272.
-
-The rows of ``mutant-equiv-m27`` and ``mutant-equiv-m19`` come from one run
-of each target (proof and control) with the former and with the new proof
-file, as the CPU time of every process that the recipe lines waited for. The
-other figures in those rows and the rest of the table are from the earlier
-``make -j3 ci`` and were not measured again, and ``make mutants`` has not
-been run in full on the final RTL.
-
-The top-level harness stays at -O2. Built at -O3, it took 18.7 CPU seconds
-to build against 16.6, and ``top_gate_blender_late`` with
-``top_chroma_drift`` took 74.2 CPU seconds in ``test-top`` against 69.2
-(one run each, before the last change of the engine).
+The largest top-level case is ``top_blank_min_3840x32``, 102 CPU seconds in
+``test-top`` and 42 on the coverage build. The top-level harness is built at
+-O2, because -O3 built more slowly and ran no faster.
 
 Limits
 ------
