@@ -1011,8 +1011,10 @@ and submodules that their fault does not reach, and give wide registers to
 the word-level solver (M27's ``snap_q``, M42's ``cfg_shadow_d``), and the
 proof of M19 forms one partition per net.
 
-Both runs below were made on fresh clones of the final tree with an empty
-HOME, side by side on one eight-core machine, each pinned to its own cores.
+The runs below were made on fresh clones of the final tree with an empty
+HOME on one eight-core machine. The six-core and the two-core runs ran side
+by side, each pinned to its own cores, and the eight-core run had the machine
+to itself.
 
 .. list-table::
    :header-rows: 1
@@ -1024,11 +1026,15 @@ HOME, side by side on one eight-core machine, each pinned to its own cores.
      - 20 minutes 28 seconds, passed
      - 6,332 s
    * - ``taskset -c 0,1 .ci/run`` (two cores)
-     - TWOCOREWALL
-     - TWOCORECPU
+     - 55 minutes 40 seconds, passed
+     - 6,410 s
+   * - ``taskset -c 0-7 .ci/run`` (eight cores)
+     - EIGHTWALL
+     - EIGHTCPU
 
-The eight-core time of the final tree was not measured, because the two runs
-above shared the machine. The CPU seconds per target of the six-core run:
+The two-core run misses the half hour that the requirements aim at, because
+``make ci`` needs about 6,400 CPU seconds. The CPU seconds per target of the
+six-core run:
 
 .. list-table::
    :header-rows: 1
@@ -1089,3 +1095,14 @@ register has the log of zero for a luma or mean of 0, which selects only its
 stimulus. ``top_track_cut_steps`` leaves 1,500 idle clocks before frame 9,
 which is cut in line 0, because that frame would otherwise end within the 300
 clocks between FRAME_DONE of frame 8 and the read of its GAIN.
+
+``make test-stress``, ``make accuracy``, ``make blank-sweep`` and ``make
+top-seeds`` run outside CI. ``accuracy`` and ``blank-sweep`` last ran before
+the streams between units were registered, and ``test-stress`` after that but
+before the line map bit followed the pixel into the engine's skid and the
+output stage took bypass pixels through its input skid. Neither of those two
+changes adds a clock to the path of a pixel, and the registered streams change
+no pixel value (every top-level case is bit exact against the model), but
+the runs were not repeated. ``test-stress`` then passed every case except the
+three ``stress_blank_min_*`` cases of ``dv/top/KNOWN_FAILING``, with 1.000
+beats per ready clock on every output line.
