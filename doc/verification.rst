@@ -1029,8 +1029,8 @@ to itself.
      - 55 minutes 40 seconds, passed
      - 6,410 s
    * - ``taskset -c 0-7 .ci/run`` (eight cores)
-     - EIGHTWALL
-     - EIGHTCPU
+     - 17 minutes 35 seconds, passed
+     - 6,980 s
 
 The two-core run misses the half hour that the requirements aim at, because
 ``make ci`` needs about 6,400 CPU seconds. The CPU seconds per target of the
