@@ -15,12 +15,17 @@ module egb_engine_chk
     input logic                                               fc_eng_valid,
     input logic                                               fc_eng_ready,
     input egb_pix_t                                           fc_eng_pix,
+    input logic                                               fc_eng_map_valid,
+    input logic                                               fc_eng_map_invalidate,
+    input logic              [     COORD_W-1:0]               fc_eng_map_line,
     input logic                                               fetch_eng_valid,
     input logic                                               fetch_eng_ready,
     input logic                                               fc_skid_valid,
     input logic                                               fc_skid_take,
     input egb_pix_t                                           fc_skid_entry,
     input logic              [             1:0]               fc_skid_count,
+    input logic                                               skid_map_read_q,
+    input logic              [             1:0][ COORD_W-1:0] skid_map_line_q,
     input logic                                               fetch_skid_valid,
     input logic                                               fetch_skid_take,
     input logic                                               fetch_skid_drop,
@@ -238,6 +243,20 @@ module egb_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_skid_valid && !fc_skid_take |=> fc_skid_valid && (fc_skid_entry == fc_skid_entry_prev_q))
   else $error("pixel skid head changed before it was issued");
+
+  // map bits of the pixel skid
+  logic skid_head_map_change;
+
+  assign skid_head_map_change = fc_eng_map_invalidate
+      || (fc_eng_map_valid && (skid_map_line_q[skid_map_read_q] == fc_eng_map_line));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_skid_valid |-> skid_map_line_q[skid_map_read_q] == fc_skid_entry.line)
+  else $error("map bit of the pixel skid head kept for another line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_skid_valid && fc_skid_take && !fc_skid_entry.cut |-> !skid_head_map_change)
+  else $error("pixel issued in the clock that a map change of its line reaches the skid");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_skid_valid && !fetch_skid_take |=> fetch_skid_valid
