@@ -193,13 +193,15 @@ the paths between units.
        line at the end of that clock, and an entry pushed in that clock
        takes the controller's bit, which already holds the change. The skid
        thus lags the map by one clock, in which no pixel of the line can
-       issue. A pixel issues only with its record, and the record of line
-       ``L`` of frame n+1 is read only once the fence shows line ``L`` of
-       frame n done or frame n closed. The writeback raises ``lines_done``
-       past ``L`` in the clock after it reports ``L``, and shows ``closed``
-       only after its last report, while reports of earlier frames precede
-       frame n's first write response. The read, its R beat, the fetch
-       buffer and the record skid add several clocks before the issue.
+       issue, and the engine's checker asserts that none does. An even
+       pixel issues only with its record, and its odd pixel after it. The
+       record of line ``L`` of frame n+1 is read only once the fence shows
+       line ``L`` of frame n done or frame n closed. The writeback raises
+       ``lines_done`` past ``L`` in the clock after it reports ``L``, and
+       shows ``closed`` only after its last report, while reports of earlier
+       frames precede frame n's first write response. The read, its R beat,
+       the fetch buffer and the record skid add several clocks before the
+       issue.
        Between the read of a record and the issue of its pixels the bit of
        their line can change only by an invalidation, and a start that
        invalidates waits for ``eng_fc_skid_empty`` (the pixel skid is

@@ -122,9 +122,9 @@ module egb_engine
   );
 
   // Map bits of the pixel skid, kept beside the entries and pointed to as the skid is.
-  // A map change reaches them a clock after the map took it. No pixel of that line can
-  // issue in that clock, because its record is read only after the writeback's fence
-  // passed the line, and the fence passes a line in the clock after its report.
+  // They take a map change a clock after the map, and no pixel of that line issues in
+  // that clock. Its record is read only after the writeback's fence passed the line, a
+  // clock after the report, and an invalidating start waits for the skid to empty.
   assign fc_skid_push = fc_eng_valid && fc_eng_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
