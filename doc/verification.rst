@@ -1084,11 +1084,7 @@ the clock in which a map change of its line reaches the skid's map bits, that
 is with ``fc_eng_map_valid`` for the line kept beside the head's bit or with
 ``fc_eng_map_invalidate``, and that the line kept beside the head's bit is the
 head's own. ``test-engine`` drives no map change, so the first assertion is
-exercised only in ``test-top``. A checker copy that counted clocks over every
-``top_*`` case found at least 26 clocks from a change of a line reaching the
-skid to the next issue of a pixel of that line (``top_cut_invalidate``), and at
-least 23 from an invalidation to the next issue (``top_denoise_random_s0``).
-The top-level checker compares the map bit of every issued pixel with the map
+exercised only in ``test-top``. The top-level checker compares the map bit of every issued pixel with the map
 itself.
 
 The fixed-point engine model and the double-precision model were written from
