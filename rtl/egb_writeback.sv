@@ -581,12 +581,21 @@ module egb_writeback
   assign wb_fc_line.line           = reported_q;
   assign wb_fc_line.error          = first_line_q ? err_first_q : err_rest_q;
   assign wb_fc_closed              = walker_close;
-  assign wb_regs_write_error       = b_error;
 
   assign wb_fetch_fence.seq        = fence_seq_q;
   assign wb_fetch_fence.open       = fence_open_q;
   assign wb_fetch_fence.lines_done = reported_q;
   assign wb_fetch_fence.closed     = fence_closed_q;
+
+  // The error pulse leaves a flop, a clock after its response, so that no path
+  // runs from the B channel into the register file.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_regs_write_error <= 1'b0;
+    end else if (b_fire || wb_regs_write_error) begin
+      wb_regs_write_error <= b_error;
+    end
+  end
 
   // unused inputs
   logic unused_inputs;
