@@ -20,6 +20,9 @@ module egb_top_chk
     input logic denoise_idle,
     input logic eng_fc_idle,
     input logic fc_regs_frame_done,
+    input logic model_write_error,
+    input logic wb_stats_closed,
+    input logic regs_write_error,
     input logic eng_issue_pixel,
     input logic [COORD_W-1:0] eng_issue_line,
     input logic eng_issue_map_init,
@@ -90,6 +93,29 @@ module egb_top_chk
   assert property (@(posedge clk) disable iff (!rst_n) model_after_bypass |-> started_q == done_q)
   else $error("model frame after a bypass run started before every earlier frame was done");
 
+  // write errors of every closed frame counted before FRAME_DONE
+  int unsigned write_errors_taken_q;
+  int unsigned write_errors_closed_q;
+  int unsigned write_errors_counted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_errors_taken_q   <= 0;
+      write_errors_closed_q  <= 0;
+      write_errors_counted_q <= 0;
+    end else begin
+      write_errors_taken_q   <= write_errors_taken_q + int'(model_write_error);
+      write_errors_counted_q <= write_errors_counted_q + int'(regs_write_error);
+      if (wb_stats_closed) begin
+        write_errors_closed_q <= write_errors_taken_q + int'(model_write_error);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_regs_frame_done |-> write_errors_counted_q >= write_errors_closed_q)
+  else $error("FRAME_DONE raised before every write error of the closed frames was counted");
+
   // map bit of every pixel issued from the engine's skid, lines past the map read as set
   logic [LINE_SPAN-1:0] map_span;
   logic issue_map_bit;
@@ -126,6 +152,9 @@ bind egb_top egb_top_chk u_top_chk (
     .denoise_idle       (denoise_idle),
     .eng_fc_idle        (eng_fc_idle),
     .fc_regs_frame_done (fc_regs_frame_done),
+    .model_write_error  (m_axi_model_bvalid && m_axi_model_bready && m_axi_model_bresp[1]),
+    .wb_stats_closed    (wb_stats_closed),
+    .regs_write_error   (regs_events.write_error),
     .eng_issue_pixel    (u_engine.fc_skid_take && !u_engine.fc_skid_entry.cut),
     .eng_issue_line     (u_engine.fc_skid_entry.line),
     .eng_issue_map_init (u_engine.fc_skid_map_init),

@@ -45,10 +45,12 @@ module egb_writeback_chk
     input logic                                  m_axi_model_wlast,
     input logic                                  m_axi_model_bvalid,
     input logic                                  m_axi_model_bready,
+    input logic           [                 1:0] m_axi_model_bresp,
     input egb_fence_t                            wb_fetch_fence,
     input logic                                  wb_fc_line_valid,
     input logic                                  wb_fc_closed,
-    input egb_line_done_t                        wb_fc_line
+    input egb_line_done_t                        wb_fc_line,
+    input logic                                  wb_regs_write_error
 );
 
   localparam int unsigned HALF_BYTES = MODEL_BEAT_BYTES / 2;
@@ -407,6 +409,7 @@ module egb_writeback_chk
   logic fence_frame_last_q;
   int unsigned fence_id_last_q;
   logic b_fire_last_q;
+  logic b_error_last_q;
   logic fence_move;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -422,6 +425,7 @@ module egb_writeback_chk
     fence_frame_last_q <= fence_valid_q;
     fence_id_last_q <= fence_id_q;
     b_fire_last_q <= b_fire;
+    b_error_last_q <= b_fire && m_axi_model_bresp[1];
   end
 
   assign fence_move = fence_last_valid_q && fence_last_q.closed && !wb_fetch_fence.closed;
@@ -462,9 +466,14 @@ module egb_writeback_chk
       wb_fc_line_valid |-> int'(wb_fc_line.line) == ((report_id_q == fence_id_q) ? report_next_q : 0))
   else $error("line reports out of order");
 
+  // write error pulse
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_regs_write_error == (fence_last_valid_q && b_error_last_q))
+  else $error("write error pulse other than in the clock after an error response");
+
   // fields not checked here
   logic unused_fields;
-  assign unused_fields = ^{wb_fc_line.error, eng_wb_rec, fence_last_q.open};
+  assign unused_fields = ^{wb_fc_line.error, eng_wb_rec, fence_last_q.open, m_axi_model_bresp[0]};
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
