@@ -168,6 +168,8 @@ class Bench {
   std::map<uint64_t, std::vector<std::pair<int, long>>> write_bursts_;
   long write_error_events_ = 0;
   long write_error_bursts_ = 0;
+  long write_errors_lost_ = 0;
+  bool write_error_due_ = false;
   long fence_bound_reads_ = 0;
 
   // drive state for the next cycle
@@ -387,7 +389,10 @@ void Bench::on_b(const axi_mem::Burst& b, uint32_t resp) {
     check(read, text);
   }
   auto it = write_bursts_.find(b.number);
-  if (resp != axi_mem::RESP_OKAY) write_error_bursts_++;
+  if (resp != axi_mem::RESP_OKAY) {
+    write_error_bursts_++;
+    write_error_due_ = true;
+  }
   if (it == write_bursts_.end()) return;
   for (auto& fk : it->second) {
     Frame& fr = frames_[fk.first];
@@ -705,8 +710,18 @@ void Bench::sample() {
       check(fr.end_sent && fr.acked == fr.sent, text);
       fr.closed_seen = true;
     }
+    // every error of the frame has its pulse by the closure
+    long pulses = write_error_events_ + long(top_->ev_write_error);
+    std::snprintf(text, sizeof text, "closure with %ld write error pulses for %ld error responses", pulses,
+                  write_error_bursts_ - write_errors_lost_);
+    check(pulses == write_error_bursts_ - write_errors_lost_, text);
   }
+
+  // the error pulse comes in the clock after its response
   if (top_->ev_write_error) write_error_events_++;
+  check(bool(top_->ev_write_error) == write_error_due_,
+        "write error pulse other than in the clock after an error response");
+  write_error_due_ = false;
 
   // fixed bus attributes
   if (top_->m_axi_model_arvalid) {
@@ -795,6 +810,9 @@ void Bench::monitor_fence() {
 }
 
 void Bench::do_reset(int cycles) {
+  // an error response in the clock before the reset loses its pulse
+  if (write_error_due_) write_errors_lost_++;
+  write_error_due_ = false;
   top_->rst_n = 0;
   for (int i = 0; i < cycles; i++) {
     top_->clk = 0;
@@ -870,9 +888,9 @@ void Bench::final_checks() {
   check(credits_ == credits_max_, text);
   check(mem_->idle(), "memory still has bursts in flight at the end");
   check(top_->fetch_fc_idle, "fetch not idle at the end");
-  std::snprintf(text, sizeof text, "write error events %ld, error responses %ld", write_error_events_,
-                write_error_bursts_);
-  check(write_error_events_ == write_error_bursts_, text);
+  std::snprintf(text, sizeof text, "write error events %ld, error responses %ld, %ld of them just before a reset",
+                write_error_events_, write_error_bursts_, write_errors_lost_);
+  check(write_error_events_ == write_error_bursts_ - write_errors_lost_, text);
   for (const auto& m : mem_->violations()) check(false, "AXI rule: " + m);
 }
 
