@@ -307,6 +307,8 @@ Each rule is stated in the section of its resource. This table collects them.
      - `Registers`_, commit and ordering
    * - two frames done in the same or neighbouring cycles
      - `Video streams and frames`_, frame done, and `Registers`_, events
+   * - write error of a frame's last burst against its FRAME_DONE
+     - `Model memory traffic`_, write errors
    * - zone count bank swap against an APB read
      - `Registers`_, commit and ordering
    * - zone reset pending across a cut frame

@@ -90,9 +90,15 @@ Write errors
 ~~~~~~~~~~~~
 
 A B response of SLVERR or DECERR pulses ``wb_regs_write_error`` once per
-burst. The burst still counts as acknowledged for the fence. Every line that
-has a record in the burst is reported to the line map with ``error`` set, so
-the next frame initializes it.
+burst, in the clock after the response is taken, and the register file sets
+WRITE_ERROR and counts the pulse at the end of that clock. The burst still
+counts as acknowledged for the fence. Every line that has a record in the
+burst is reported to the line map with ``error`` set, so the next frame
+initializes it.
+
+Every write error of a model frame is counted in WRITE_ERROR_COUNT, and has
+set WRITE_ERROR, before FRAME_DONE of that frame is raised. Errors of later
+frames may be counted by then as well.
 
 Line fence
 ~~~~~~~~~~
@@ -440,7 +446,8 @@ sharing its buffer.
    * - ``wb_regs_write_error``
      - out
      - logic
-     - a B response returned SLVERR or DECERR (pulse)
+     - a B response returned SLVERR or DECERR (pulse, in the clock after
+       the response)
 
 Mask and statistics traffic
 ---------------------------
