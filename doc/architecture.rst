@@ -244,8 +244,14 @@ the paths between units.
        pipeline is empty, and ``out_fc_eof`` pulses when the last beat of a
        frame leaves the port, from either unit
    * - every unit to the register file
-     - one-cycle pulses of ``egb_events_t`` fields, ORed at the top level
-       into ``regs_events``. No two units drive the same field
+     - one-cycle pulses of ``egb_events_t`` fields, each from a flop of its
+       unit, ORed at the top level into ``regs_events``. No two units drive
+       the same field. The writeback's write error pulse comes in the clock
+       after its B response. The writeback closes a frame no earlier than the
+       clock after the frame's last response, and FRAME_DONE follows the
+       closure by at least three clocks (the statistics unit's joined closure
+       and the frame controller's count and event flops), so the error count
+       of a frame is complete before its FRAME_DONE
 
 ``m_axis_video`` is driven by the blender in model frames and by the output
 stage in bypass frames. ``tvalid`` is the OR of the two, the other signals

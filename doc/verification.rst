@@ -88,7 +88,9 @@ Testbenches
        read and written once per frame in address order, read data equal to
        the last acknowledged write) under cuts, geometry changes, errors,
        reset, latency and backpressure, and the directed cases of Model
-       memory traffic, Ordering rules. ``rule12_stale_cut`` runs 64x8
+       memory traffic, Ordering rules. The write error pulse must come in
+       exactly the clock after each error response, and every closure must
+       find one pulse for every error response before it. ``rule12_stale_cut`` runs 64x8
        frames: one complete, one cut at record 100, a bypass frame, one cut
        at record 250 after all of its reads were issued (40 clocks late), and
        two complete
@@ -369,6 +371,14 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
        ``top_cut_invalidate``
      - SLVERR and DECERR on single bursts, and late write responses of cut
        frames with model resets, the next frame waiting for the fence
+   * - ``top_write_error_last``
+     - SLVERR on the last line of frames 0 to 4, with write responses 800 to
+       1,000 clocks late, so each frame closes after its output and its
+       FRAME_DONE comes four clocks after its last write error pulse. The
+       top-level checker asserts that at every FRAME_DONE each write error
+       of every frame that the writeback has closed has reached the register
+       file. A copy whose pulse came five clocks after its response fails
+       that assertion in this case, and one with four clocks passes
    * - ``top_seq_alias_128``, ``top_seq_alias_255``, ``top_seq_alias_511``
      - a bypass run of 128, 255 or 511 frames, then a cut model frame with
        writes answered 600 to 800 clocks late, which the next model frame
