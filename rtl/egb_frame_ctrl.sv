@@ -121,6 +121,7 @@ module egb_frame_ctrl
   // snapshots
   egb_snap_t [1:0] snap_q;
   egb_snap_t snap_new;
+  logic snap_write;
   // the controller reads a few fields of the next frame's snapshot
   /* verilator lint_off UNUSEDSIGNAL */
   egb_snap_t snap_next;
@@ -143,6 +144,8 @@ module egb_frame_ctrl
   logic fetch_start_q;
   logic fetch_prev_cut_q;
   logic fetch_parity_q;
+  logic fetch_snap_write;
+  egb_snap_t fetch_snap_q;
 
   // zones
   logic [ZONES-1:0] pending_q;
@@ -449,8 +452,10 @@ module egb_frame_ctrl
     end
   end
 
+  assign snap_write = (state_q == ST_SNAP);
+
   always_ff @(posedge clk) begin
-    if (state_q == ST_SNAP) begin
+    if (snap_write) begin
       snap_q[seq_q[0]] <= snap_new;
     end
   end
@@ -508,22 +513,31 @@ module egb_frame_ctrl
     end
   end
 
+  // The fetch gets a copy of the slot that the parity selects, so that its port leaves a flop.
+  // The copy loads at every start and at every write of that slot, which only the first
+  // snapshot after reset makes.
+  assign fetch_snap_write = snap_write && (seq_q[0] == fetch_parity_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_start_q <= 1'b0;
       fetch_prev_cut_q <= 1'b0;
       fetch_parity_q <= 1'b0;
+      fetch_snap_q <= '0;
     end else begin
       fetch_start_q <= start_fire && !snap_next.cfg.bypass;
       if (start_fire) begin
         fetch_prev_cut_q <= frame_cut_q && !bypass_q;
         fetch_parity_q   <= seq_q[0];
       end
+      if (start_fire || fetch_snap_write) begin
+        fetch_snap_q <= start_fire ? snap_next : snap_new;
+      end
     end
   end
 
   assign fc_fetch_start = fetch_start_q;
-  assign fc_fetch_snap = snap_q[fetch_parity_q];
+  assign fc_fetch_snap = fetch_snap_q;
   assign fc_fetch_prev_cut = fetch_prev_cut_q;
   assign fc_regs_commit = (state_q == ST_COMMIT);
 
