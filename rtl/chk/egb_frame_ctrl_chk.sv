@@ -3,47 +3,55 @@
 module egb_frame_ctrl_chk
   import egb_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          s_axis_video_tready,
-    input logic                          fifo_push_valid,
-    input logic                          fifo_full,
-    input logic     [              12:0] fifo_count,
-    input logic                          overflow_d,
-    input logic                          fc_regs_overflow,
-    input logic                          fc_regs_commit,
-    input logic                          sof_waiting_q,
-    input logic                          emit,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_axis_video_tready,
+    input logic                           fifo_push_valid,
+    input logic                           fifo_full,
+    input logic      [              12:0] fifo_count,
+    input logic                           overflow_d,
+    input logic                           fc_regs_overflow,
+    input logic                           fc_regs_commit,
+    input logic                           sof_waiting_q,
+    input logic                           emit,
     // only the start of frame flag is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic     [$bits(egb_pix_t):0] emit_beat,
+    input logic      [$bits(egb_pix_t):0] emit_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          stage_c_valid_q,
-    input logic                          out_push_ready,
-    input logic                          fc_eng_valid,
-    input logic                          fc_eng_ready,
-    input egb_pix_t                      fc_eng_pix,
-    input logic                          fc_eng_map_init,
-    input logic                          eng_valid_q,
-    input logic                          bypass_valid_q,
-    input logic                          gate_fc_ready,
-    input logic                          out_pop,
-    input logic                          out_take,
-    input logic                          map_init,
-    input egb_pix_t                      out_pix_q,
-    input logic                          fc_fetch_start,
-    input logic                          fc_out_valid,
-    input logic                          fc_out_ready,
-    input egb_pix_t                      fc_out_pix,
-    input logic                          start_fire,
-    input logic                          frames_push_ready,
-    input logic                          frame_done,
-    input logic                          fc_regs_frame_done,
-    input logic                          out_fc_eof,
-    input logic                          wb_fc_closed,
-    input logic                          frames_head_bypass,
-    input logic     [               2:0] out_eof_count_q,
-    input logic     [               2:0] wb_closed_count_q
+    input logic                           stage_c_valid_q,
+    input logic                           out_push_ready,
+    input logic                           fc_eng_valid,
+    input logic                           fc_eng_ready,
+    input egb_pix_t                       fc_eng_pix,
+    input logic                           fc_eng_map_init,
+    input logic                           eng_valid_q,
+    input logic                           bypass_valid_q,
+    input logic                           gate_fc_ready,
+    input logic                           out_pop,
+    input logic                           out_take,
+    input logic                           map_init,
+    input egb_pix_t                       out_pix_q,
+    input logic                           fc_fetch_start,
+    input egb_snap_t                      fc_fetch_snap,
+    input egb_snap_t [               1:0] snap_q,
+    input logic                           snap_write,
+    // only the parity of the sequence number is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [   FRAME_SEQ_W-1:0] seq_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           fetch_parity_q,
+    input logic                           fc_out_valid,
+    input logic                           fc_out_ready,
+    input egb_pix_t                       fc_out_pix,
+    input logic                           start_fire,
+    input logic                           frames_push_ready,
+    input logic                           frame_done,
+    input logic                           fc_regs_frame_done,
+    input logic                           out_fc_eof,
+    input logic                           wb_fc_closed,
+    input logic                           frames_head_bypass,
+    input logic      [               2:0] out_eof_count_q,
+    input logic      [               2:0] wb_closed_count_q
 );
 
   localparam int unsigned FIFO_DEPTH = 4096;
@@ -60,6 +68,7 @@ module egb_frame_ctrl_chk
   egb_pix_t eng_pix_stable;
   logic [2:0] frames_queued_q;
   logic [3:0] model_open_q;
+  logic [1:0] snap_written_q;
 
   // the map bit travels beside the beat, so the whole beat holds while it waits
   always_comb begin
@@ -174,6 +183,23 @@ module egb_frame_ctrl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) wb_fc_closed |-> model_open_q != '0)
   else $error("writeback close without an open model frame");
+
+  // fetch snapshot register against the slot that the parity selects
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_written_q <= '0;
+    end else if (snap_write) begin
+      snap_written_q[seq_q[0]] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_written_q[fetch_parity_q] |-> fc_fetch_snap == snap_q[fetch_parity_q])
+  else $error("fetch snapshot differs from the slot of its parity");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_fetch_start |-> snap_written_q[fetch_parity_q])
+  else $error("fetch start from a snapshot slot not written since reset");
 
   // pipeline and handshakes
   assert property (@(posedge clk) disable iff (!rst_n) stage_c_valid_q |-> out_push_ready)
