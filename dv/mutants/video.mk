@@ -66,9 +66,10 @@ mutant-equiv-m31:
 	grep "partition 'egb_out.u_skid.push_data' using strategy 'sat': partitions not equivalent" \
 	  $(VIDEO_PROOF)/M31-control/eqy.log
 
-# M27 must be proved equivalent. With the fetch start also reset high in both
-# copies, the parity's reset value is read, and the fetch's snapshot
-# registers must fail
+# M27 must be proved equivalent. With the fetch start also raised by every
+# model snapshot in both copies, the fetch takes its snapshot register before
+# the first start, where the parity's reset value decides its contents, and
+# the fetch's snapshot registers must fail
 .PHONY: mutant-equiv-m27-proof mutant-equiv-m27-control
 mutant-equiv-m27: mutant-equiv-m27-proof mutant-equiv-m27-control
 

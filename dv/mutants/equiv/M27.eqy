@@ -21,10 +21,15 @@ memory_map
 opt_clean
 
 # the fetch reads the snapshot only with a start, so the start, the parity
-# and the snapshot stay inside the partitions of the fetch registers
+# and the fetch's snapshot register with its load stay inside the partitions
+# of the fetch registers
 [match *]
 gold-nomatch *fetch_parity_q
 gate-nomatch *fetch_parity_q
+gold-nomatch *fetch_snap_write
+gate-nomatch *fetch_snap_write
+gold-nomatch *fetch_snap_q
+gate-nomatch *fetch_snap_q
 gold-nomatch *fetch_start_q
 gate-nomatch *fetch_start_q
 gold-nomatch *fc_fetch_start
