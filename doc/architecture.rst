@@ -150,6 +150,14 @@ Chain entry and forks requires. The hold sits in the frame controller between
 its output register and ``fc_eng_valid``, and counts a frame as ahead once its
 first pixel has entered the engine's skid, which is no later than its issue.
 
+``fc_fetch_snap`` leaves a register of the controller that holds a copy of the
+slot of the last started frame, or of slot 0 before the first start after
+reset. The register loads at every start and also takes the first snapshot
+after reset, which is the only one written into the slot that it holds,
+because every later snapshot goes into the other slot. From that snapshot on
+it equals its slot in every clock. Before it, the register holds zero and the
+fetch sees no start.
+
 Unit interfaces
 ---------------
 

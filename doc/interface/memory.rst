@@ -162,16 +162,16 @@ apart by a toggle bit of its own and is not exposed.
 Frames and cuts
 ~~~~~~~~~~~~~~~
 
-The fetch takes a start (``fc_fetch_start`` with its snapshot) into a one
-entry holding register. The start takes effect when the previous frame has
-issued its last read, or, with ``fc_fetch_prev_cut`` set, when
-``eng_fetch_cut`` has been seen since the previous start took effect. The cut
-may arrive before or after the start. A cut belongs to the frame that is being
-read when it arrives, and every start that takes effect forgets it. A model
-frame that follows a bypass frame starts without ``fc_fetch_prev_cut`` even
-when the model frame before the bypass frame was cut, so a cut of that earlier
-frame never releases a later start. A second start while one is held is an
-interface error.
+The fetch takes a start (``fc_fetch_start`` with its snapshot, both driven
+from flops of the frame controller) into a one entry holding register. The
+start takes effect when the previous frame has issued its last read, or, with
+``fc_fetch_prev_cut`` set, when ``eng_fetch_cut`` has been seen since the
+previous start took effect. The cut may arrive before or after the start. A
+cut belongs to the frame that is being read when it arrives, and every start
+that takes effect forgets it. A model frame that follows a bypass frame starts
+without ``fc_fetch_prev_cut`` even when the model frame before the bypass
+frame was cut, so a cut of that earlier frame never releases a later start. A
+second start while one is held is an interface error.
 
 On ``eng_fetch_cut`` the fetch stops issuing reads for the cut frame, drops
 every record of it that is buffered, and drops the R beats of every burst that
@@ -335,7 +335,8 @@ records of a 3840x3 frame in 5,760 clocks, twice the rate the engine needs.
    * - ``fc_fetch_snap``
      - in
      - ``egb_snap_t``
-     - snapshot of that frame, valid with the start
+     - snapshot of that frame from a frame controller flop, valid with the
+       start
    * - ``fc_fetch_prev_cut``
      - in
      - logic
