@@ -43,7 +43,7 @@ module egb_denoise
   } res_entry_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  egb_cfg_t push_cfg;
+  egb_cfg_t push_cfg;  // only the blender's own settings are read
   /* verilator lint_on UNUSEDSIGNAL */
   res_entry_t res_push;
   res_entry_t res_head;

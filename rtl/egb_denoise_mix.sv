@@ -105,6 +105,7 @@ module egb_denoise_mix
   assign luma_bg_odd = mask_mix_pair.bg_odd && delay_mix_cand.elig;
   assign chroma_bg = luma_bg_even && luma_bg_odd;
 
+  // the job takes a few fields of the candidate and the pair
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic job_t job_of(input egb_denoise_cand_t cand, input logic luma_bg,
                                   input logic chroma_bg_pair, input egb_denoise_pair_t pair);

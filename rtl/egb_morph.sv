@@ -53,7 +53,7 @@ module egb_morph
   } in_entry_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  egb_cfg_t push_cfg;
+  egb_cfg_t push_cfg;  // only the morphology's own settings are read
   /* verilator lint_on UNUSEDSIGNAL */
   in_entry_t in_push;
   in_entry_t in_head;

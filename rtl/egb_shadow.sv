@@ -87,7 +87,7 @@ module egb_shadow
   /* verilator lint_on UNUSEDSIGNAL */
   settings_t in_settings;
   /* verilator lint_off UNUSEDSIGNAL */
-  egb_cfg_t push_cfg;
+  egb_cfg_t push_cfg;  // only the classifier's own settings are read
   /* verilator lint_on UNUSEDSIGNAL */
   in_entry_t in_push;
   in_entry_t in_head;
