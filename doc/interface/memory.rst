@@ -77,6 +77,10 @@ into a two-entry register at the port, and ``rready`` is driven from flops.
 It falls only in the clock after one in which the buffer RAM was read toward
 the engine, so no R input reaches the buffer RAM in the clock it arrives. A
 burst counts as outstanding until its last beat is taken on R.
+Eight reads of 1 KB in flight keep pace with an active line at the 4K30
+reference timing (11.52 bytes per clock) up to a constant read latency of
+1.91 us, and ten up to 2 us. A longer latency that lasts for many lines fills
+the input FIFO, and the overflow is counted as usual.
 The writeback drives W beats of a burst only after its AW was accepted.
 
 Read errors
