@@ -11,12 +11,16 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # receiver the registered capture, and its driver gets the rest.
 set wire_delay 150
 
-# Registered launch at WC: clock insertion, clock to output and a port buffer.
-# It covers the deepest tree, 606 ps of insertion at the latest register of the
-# denoise blender, and the slowest register to port path measured, 254 ps in
-# the engine, whose snapshot flops lie across the die from their ports (clock
-# latency and register to output paths of the routed units).
-set launch_delay 860
+# Every port delay counts from the clock at a register of the unit, so it
+# follows the unit's own insertion at each corner. This takes the top level to
+# balance the clocks of all units, as a chip's tree would.
+
+# Registered launch at WC: clock to output, the wire to the port and a port
+# buffer. It covers the slowest register to port path measured, 254 ps in the
+# engine, whose snapshot flops lie across the die from their ports, and
+# leaves 150 ps for the skew between the launching register and the one that
+# the delays count from.
+set launch_delay 404
 
 # Registered capture at WC: a port buffer, the fanout of an input to both
 # entries of a skid buffer, the entry's enable and mux, and the setup time.
@@ -29,24 +33,45 @@ set block_delay 700
 # a gate of the top level between two units
 set glue_delay 100
 
-set inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$launch_delay + $wire_delay}] -clock clk $inputs
-set_output_delay -max [expr {$clk_period - $launch_delay}] -clock clk [all_outputs]
-
-# hold
-# The minimum delays count from the clock at a register of the unit, so they
-# follow its insertion at each corner, which at WC is about twice that at BC.
-# This takes the top level to balance the clocks of all units, as a chip's
-# tree would. A net from a flop then changes no earlier than the clock to
-# output and a port buffer, 39 ps and 12 ps at BC (egb_out, register to output
-# paths of the routed unit). A driver must hold its outputs that long and a
-# receiver may rely on it, so hold repair pads only paths that are short
-# against the skew within the unit. Synthesis sees no mapped registers and
-# times no hold.
+# Hold at BC: a net from a flop changes no earlier than the clock to output
+# and a port buffer, 39 ps and 12 ps (egb_out, register to output paths of the
+# routed unit). A driver must hold its outputs that long and a receiver may
+# rely on it, so hold repair pads only paths that are short against the skew
+# within the unit.
 set hold_delay 50
-set registers [get_cells -quiet -filter "ref_name =~ DFF*" *]
-if {[llength $registers] > 0} {
+
+# The layout counts from the unit's first flop, and finding none is an error,
+# because the port delays would then count from the ideal clock. Synthesis
+# reads this file before mapping and sees no cells of the library, so there
+# the maximum delays go on a virtual clock, which it counts from the edge at
+# the registers, and hold is not timed.
+set mapped [get_cells -quiet -filter "ref_name =~ *_ASAP7_*" *]
+if {[llength $mapped] > 0} {
+  set registers [concat [get_cells -quiet -filter "ref_name =~ DFF*" *] \
+    [get_cells -quiet -filter "ref_name =~ ASYNC_DFF*" *]]
+  if {[llength $registers] == 0} {
+    error "no flop to count the port delays from"
+  }
   set reference [get_pins [get_full_name [lindex $registers 0]]/CLK]
+  set budget_clock [list -clock clk -reference_pin $reference]
+} else {
+  set reference {}
+  create_clock -name clk_register -period $clk_period
+  set budget_clock [list -clock clk_register]
+}
+
+proc delay_in {time ports} {
+  set_input_delay -max $time {*}$::budget_clock $ports
+}
+
+proc delay_out {time ports} {
+  set_output_delay -max $time {*}$::budget_clock $ports
+}
+
+set inputs [all_inputs -no_clocks]
+delay_in [expr {$launch_delay + $wire_delay}] $inputs
+delay_out [expr {$clk_period - $launch_delay}] [all_outputs]
+if {[llength $reference] > 0} {
   set_input_delay -min $hold_delay -clock clk -reference_pin $reference $inputs
   set_output_delay -min [expr {-$hold_delay}] -clock clk -reference_pin $reference [all_outputs]
 }
@@ -55,7 +80,7 @@ if {[llength $registers] > 0} {
 proc arrive_in {time port_names} {
   foreach port [get_ports -quiet $port_names] {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -max [expr {$time + $::wire_delay}] -clock clk $port
+      delay_in [expr {$time + $::wire_delay}] $port
     }
   }
 }
@@ -63,7 +88,7 @@ proc arrive_in {time port_names} {
 proc arrive_out {time port_names} {
   foreach port [get_ports -quiet $port_names] {
     if {[get_property $port direction] eq "output"} {
-      set_output_delay -max [expr {$::clk_period - $time}] -clock clk $port
+      delay_out [expr {$::clk_period - $time}] $port
     }
   }
 }
@@ -72,9 +97,9 @@ proc arrive_out {time port_names} {
 foreach pattern {apb_* irq s_axis_video_* m_axi_model_* m_axi_mask_* m_axis_video_*} {
   foreach port [get_ports -quiet $pattern] {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -max $block_delay -clock clk $port
+      delay_in $block_delay $port
     } else {
-      set_output_delay -max $block_delay -clock clk $port
+      delay_out $block_delay $port
     }
   }
 }
@@ -86,7 +111,7 @@ arrive_out [expr {$clk_period - $block_delay - $glue_delay}] m_axis_video_t*
 # The reset is timed like data, for recovery and removal. Every unit takes it
 # from the synchronizer's last flop, and the synchronizer from the block's port.
 if {[llength [get_ports -quiet rst_sync_n]] > 0} {
-  set_input_delay -max $block_delay -clock clk [get_ports rst_n]
+  delay_in $block_delay [get_ports rst_n]
 }
 
 # exceptions
@@ -108,6 +133,10 @@ arrive_in $capture_arrival {fc_eng_valid fc_eng_pix fetch_eng_valid fetch_eng_re
 set idle_arrival [expr {$launch_delay + 200}]
 arrive_out $idle_arrival {eng_fc_idle fetch_fc_idle out_fc_idle denoise_idle}
 arrive_in $idle_arrival {eng_fc_idle fetch_fc_idle}
+
+# The write error pulse follows the write response of the block's port
+# through a few gates of the writeback.
+arrive_out [expr {$block_delay + $glue_delay}] wb_regs_write_error
 
 # through the gates of the top level that join the output stage and the blender
 arrive_in [expr {$launch_delay + $glue_delay}] out_fc_eof
