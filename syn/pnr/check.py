@@ -13,7 +13,14 @@ REQUIRED = [
 ]
 
 # reported, not judged
-FIGURES = ["hold_buffers", "insertion latest", "insertion earliest"]
+FIGURES = [
+    "hold_buffers",
+    "insertion latest",
+    "insertion earliest",
+    "output latest",
+    "output earliest",
+    "input latest",
+]
 
 
 def main():
