@@ -150,6 +150,14 @@ Chain entry and forks requires. The hold sits in the frame controller between
 its output register and ``fc_eng_valid``, and counts a frame as ahead once its
 first pixel has entered the engine's skid, which is no later than its issue.
 
+``fc_fetch_snap`` leaves a register of the controller that holds a copy of the
+slot of the last started frame, or of slot 0 before the first start after
+reset. The register loads at every start and also takes the first snapshot
+after reset, which is the only one written into the slot that it holds,
+because every later snapshot goes into the other slot. From that snapshot on
+it equals its slot in every clock. Before it, the register holds zero and the
+fetch sees no start.
+
 Unit interfaces
 ---------------
 
@@ -193,13 +201,15 @@ the paths between units.
        line at the end of that clock, and an entry pushed in that clock
        takes the controller's bit, which already holds the change. The skid
        thus lags the map by one clock, in which no pixel of the line can
-       issue. A pixel issues only with its record, and the record of line
-       ``L`` of frame n+1 is read only once the fence shows line ``L`` of
-       frame n done or frame n closed. The writeback raises ``lines_done``
-       past ``L`` in the clock after it reports ``L``, and shows ``closed``
-       only after its last report, while reports of earlier frames precede
-       frame n's first write response. The read, its R beat, the fetch
-       buffer and the record skid add several clocks before the issue.
+       issue, and the engine's checker asserts that none does. An even
+       pixel issues only with its record, and its odd pixel after it. The
+       record of line ``L`` of frame n+1 is read only once the fence shows
+       line ``L`` of frame n done or frame n closed. The writeback raises
+       ``lines_done`` past ``L`` in the clock after it reports ``L``, and
+       shows ``closed`` only after its last report, while reports of earlier
+       frames precede frame n's first write response. The read, its R beat,
+       the fetch buffer and the record skid add several clocks before the
+       issue.
        Between the read of a record and the issue of its pixels the bit of
        their line can change only by an invalidation, and a start that
        invalidates waits for ``eng_fc_skid_empty`` (the pixel skid is
@@ -244,8 +254,14 @@ the paths between units.
        pipeline is empty, and ``out_fc_eof`` pulses when the last beat of a
        frame leaves the port, from either unit
    * - every unit to the register file
-     - one-cycle pulses of ``egb_events_t`` fields, ORed at the top level
-       into ``regs_events``. No two units drive the same field
+     - one-cycle pulses of ``egb_events_t`` fields, each from a flop of its
+       unit, ORed at the top level into ``regs_events``. No two units drive
+       the same field. The writeback's write error pulse comes in the clock
+       after its B response. The writeback closes a frame no earlier than the
+       clock after the frame's last response, and FRAME_DONE follows the
+       closure by at least three clocks (the statistics unit's joined closure
+       and the frame controller's count and event flops), so the error count
+       of a frame is complete before its FRAME_DONE
 
 ``m_axis_video`` is driven by the blender in model frames and by the output
 stage in bypass frames. ``tvalid`` is the OR of the two, the other signals

@@ -90,9 +90,15 @@ Write errors
 ~~~~~~~~~~~~
 
 A B response of SLVERR or DECERR pulses ``wb_regs_write_error`` once per
-burst. The burst still counts as acknowledged for the fence. Every line that
-has a record in the burst is reported to the line map with ``error`` set, so
-the next frame initializes it.
+burst, in the clock after the response is taken, and the register file sets
+WRITE_ERROR and counts the pulse at the end of that clock. The burst still
+counts as acknowledged for the fence. Every line that has a record in the
+burst is reported to the line map with ``error`` set, so the next frame
+initializes it.
+
+Every write error of a model frame is counted in WRITE_ERROR_COUNT, and has
+set WRITE_ERROR, before FRAME_DONE of that frame is raised. Errors of later
+frames may be counted by then as well.
 
 Line fence
 ~~~~~~~~~~
@@ -162,16 +168,16 @@ apart by a toggle bit of its own and is not exposed.
 Frames and cuts
 ~~~~~~~~~~~~~~~
 
-The fetch takes a start (``fc_fetch_start`` with its snapshot) into a one
-entry holding register. The start takes effect when the previous frame has
-issued its last read, or, with ``fc_fetch_prev_cut`` set, when
-``eng_fetch_cut`` has been seen since the previous start took effect. The cut
-may arrive before or after the start. A cut belongs to the frame that is being
-read when it arrives, and every start that takes effect forgets it. A model
-frame that follows a bypass frame starts without ``fc_fetch_prev_cut`` even
-when the model frame before the bypass frame was cut, so a cut of that earlier
-frame never releases a later start. A second start while one is held is an
-interface error.
+The fetch takes a start (``fc_fetch_start`` with its snapshot, both driven
+from flops of the frame controller) into a one entry holding register. The
+start takes effect when the previous frame has issued its last read, or, with
+``fc_fetch_prev_cut`` set, when ``eng_fetch_cut`` has been seen since the
+previous start took effect. The cut may arrive before or after the start. A
+cut belongs to the frame that is being read when it arrives, and every start
+that takes effect forgets it. A model frame that follows a bypass frame starts
+without ``fc_fetch_prev_cut`` even when the model frame before the bypass
+frame was cut, so a cut of that earlier frame never releases a later start. A
+second start while one is held is an interface error.
 
 On ``eng_fetch_cut`` the fetch stops issuing reads for the cut frame, drops
 every record of it that is buffered, and drops the R beats of every burst that
@@ -335,7 +341,8 @@ records of a 3840x3 frame in 5,760 clocks, twice the rate the engine needs.
    * - ``fc_fetch_snap``
      - in
      - ``egb_snap_t``
-     - snapshot of that frame, valid with the start
+     - snapshot of that frame from a frame controller flop, valid with the
+       start
    * - ``fc_fetch_prev_cut``
      - in
      - logic
@@ -440,7 +447,8 @@ sharing its buffer.
    * - ``wb_regs_write_error``
      - out
      - logic
-     - a B response returned SLVERR or DECERR (pulse)
+     - a B response returned SLVERR or DECERR (pulse, in the clock after
+       the response)
 
 Mask and statistics traffic
 ---------------------------
