@@ -15,11 +15,10 @@ set wire_delay 150
 # follows the unit's own insertion at each corner. This takes the top level to
 # balance the clocks of all units, as a chip's tree would.
 
-# Registered launch at WC: clock to output, the wire to the port and a port
-# buffer. It covers the slowest register to port path measured, 254 ps in the
-# engine, whose snapshot flops lie across the die from their ports, and
-# leaves 150 ps for the skew between the launching register and the one that
-# the delays count from.
+# Registered launch at WC: clock to output, the wire to the port, a port
+# buffer, and the skew between the launching register and the one that the
+# delays count from. The slowest such output measured takes 338 ps, through a
+# compare behind its flops, and the skew is under 25 ps.
 set launch_delay 404
 
 # Registered capture at WC: a port buffer, the fanout of an input to both
@@ -33,9 +32,8 @@ set block_delay 700
 # a gate of the top level between two units
 set glue_delay 100
 
-# Hold at BC: a net from a flop changes no earlier than the clock to output
-# and a port buffer, 39 ps and 12 ps (egb_out, register to output paths of the
-# routed unit). A driver must hold its outputs that long and a receiver may
+# Hold at BC: no output measured changes earlier than 55 ps after the clock of
+# its register. A driver must hold its outputs that long and a receiver may
 # rely on it, so hold repair pads only paths that are short against the skew
 # within the unit.
 set hold_delay 50
@@ -130,13 +128,10 @@ arrive_in $capture_arrival {fc_eng_valid fc_eng_pix fetch_eng_valid fetch_eng_re
 
 # The idle flags join several state bits behind their flops, and the frame
 # controller waits for them only to start a frame, so they get 200 ps more.
+# The blender's leaves its port 421 ps after the clock of its register.
 set idle_arrival [expr {$launch_delay + 200}]
 arrive_out $idle_arrival {eng_fc_idle fetch_fc_idle out_fc_idle denoise_idle}
 arrive_in $idle_arrival {eng_fc_idle fetch_fc_idle}
-
-# The write error pulse follows the write response of the block's port
-# through a few gates of the writeback.
-arrive_out [expr {$block_delay + $glue_delay}] wb_regs_write_error
 
 # through the gates of the top level that join the output stage and the blender
 arrive_in [expr {$launch_delay + $glue_delay}] out_fc_eof
