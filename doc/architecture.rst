@@ -494,22 +494,21 @@ is a false path, because it sees the reset net before it is buffered.
 ``make synth-unit UNIT=...`` synthesizes one unit with the same cells and the
 port budget of the layout (Port budget).
 
-In ``make synth`` the whole block has 313,359 cells, 78,491 registers and 59
+In ``make synth`` the whole block has 314,277 cells, 78,480 registers and 59
 macros (47 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
-meets 360 MHz by 14 ps by the layout estimate, on a path within the engine's sort
+meets 360 MHz by 4 ps by the layout estimate, on a path within the engine's sort
 stages, into its sort key. The slack of every unit, synthesized as
 for its layout, is given in `Unit figures`_. The denoise blender alone
-(``make pnr``, synthesis step) has 45,153 cells, 11,188 registers, 34
-fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from the
-read pointer of the result skid buffer to the window's count of pending
-candidates.
+(``make pnr``, synthesis step) has 45,204 cells, 11,188 registers, 34
+fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from a
+valid flag of the mixing stage to the idle flag.
 
 Layout
 ------
 
 The block is laid out unit by unit. ``MAX_WIDTH`` shrinks only the line
 buffers of the fetch, the shadow classifier, the morphology and the
-statistics, and the engine alone has 63,610 cells (``make pnr``), so a block
+statistics, and the engine alone has 63,661 cells (``make pnr``), so a block
 of reduced size would stay far above 40,000 cells. The engine, the denoise
 blender and the frame controller are above 40,000 cells and are laid out
 whole.
@@ -534,8 +533,8 @@ synthesis of one unit and proves its netlist equivalent to the RTL.
      - 2,777 ps (360 MHz)
    * - input and output delay
      - the maximum from the port budget below, 700 ps at the ports of the
-       block. The minimum is 50 ps after the clock at a register of the
-       unit, on every port but the clock
+       block, and the minimum 50 ps, both after the clock at a register of
+       the unit, on every port but the clock
    * - reset
      - timed like data from the synchronizer's last flop (recovery and
        removal)
@@ -559,24 +558,29 @@ Port budget
 ~~~~~~~~~~~
 
 The ports of every unit share the 2,777 ps period with the units they connect
-to. Every net between two units is given a wire allowance of 150 ps at the top
+to. Every port delay counts from the clock at a register of the unit, the
+first flip-flop of its netlist, so it follows the unit's own clock insertion
+at each corner. This takes the top level to balance the clocks of all units,
+as a chip's clock tree would, and a net between two units then has one period
+from the clock of the driving register to that of the receiving register. The
+layout stops with an error if a unit's netlist has no flip-flop to count
+from.
+
+Every net between two units is given a wire allowance of 150 ps at the top
 level, and its driving and receiving unit share the rest, so the two budgets
 and the wire of a net add up to one period. A net that leaves a flop of its
-driver arrives at the registered launch of 860 ps, and the receiver gets the
-remaining 1,767 ps. A net that its receiver takes straight into a skid buffer
+driver arrives at the registered launch of 404 ps, and the receiver gets the
+remaining 2,223 ps. A net that its receiver takes straight into a skid buffer
 leaves the receiver the registered capture of 500 ps, and the driver must
 bring it to its port by 2,127 ps. The ports of the block keep their external
 700 ps, and a gate of the top level between two units takes 100 ps out of the
-receiver's share. Synthesis of a unit, for ``synth-unit``, ``equiv-unit`` and
-the layout, reads the same SDC file, so its slack estimate times the paths
-between units too.
+receiver's share.
 
-The maximum delays count from the ideal clock, while each unit's layout clocks
-its registers at its own insertion. A receiver whose clock tree is deeper than
-its driver's therefore gets the difference of the two insertions as setup
-time that a balanced top-level tree would not give it, about 250 ps from the
-chain entry into the denoise blender. This is a known issue (Design review,
-N33).
+Synthesis of a unit, for ``synth-unit``, ``equiv-unit`` and the layout, reads
+the same SDC file before its cells are mapped. There the maximum delays are
+put on a virtual clock of the same period, which synthesis counts from the
+clock edge at the registers, so its slack estimate times the paths between
+units with the same budget.
 
 .. list-table::
    :header-rows: 1
@@ -589,17 +593,18 @@ N33).
      - 150 ps
      - the top-level wire of every net between two units
    * - registered launch
-     - 860 ps
-     - the latest clock insertion at a register, 606 ps in the denoise
-       blender, and the slowest path from a register to its port through
-       the port buffer, 254 ps in the engine, both at WC
+     - 404 ps
+     - the clock to output of a flop, the wire to its port and the port
+       buffer, at WC, and the skew between the launching register and the
+       one that the delays count from
    * - registered capture
      - 500 ps
      - a port buffer, the fanout of an input to both entries of a skid
        buffer, the entry's enable and mux and the setup time, at WC
    * - minimum delay
      - 50 ps
-     - the clock to output of a flop, 39 ps, and a port buffer, 12 ps, at BC
+     - the clock to output of a flop and a port buffer at BC, a little less
+       than the earliest output measured
    * - block port
      - 700 ps
      - the block's external budget
@@ -607,10 +612,15 @@ N33).
      - 100 ps
      - the joined end of frame and idle, and the select of the video output
 
-The clock insertion and the register to port delays were read from the clock
-latency and the register to output paths of units routed by
-``make pnr-unit`` on the RTL before the skid buffers. ``make pnr`` reports the
-latest and the earliest insertion of every unit with its sign-off figures.
+The sign-off of ``make pnr`` lists every port path of a unit in ``ports.txt``
+of its reports, from the clock pin of the launching register to an output and
+from an input to the register that it reaches, and gives the extremes with the
+unit's figures. The slowest output on the registered launch takes 338 ps from
+its register's clock (the writeback's ``wb_fc_closed``, a compare of two line
+counts behind their flops), and no launching register is clocked more than
+25 ps after the one that the delays count from. The slowest input into a skid
+buffer reaches its register 277 ps after the port (the shadow classifier's
+input valid).
 
 Most nets leave a flop of their driver, and the readys of the engine's inputs
 and of the mask chain leave the count flops of a skid buffer. The remaining
@@ -648,12 +658,13 @@ nets have their own arrival at the driver's port.
      - taken into a skid buffer
    * - ``eng_fc_idle``, ``fetch_fc_idle``, ``out_idle``, ``denoise_idle``
      - engine, fetch, output stage and denoise blender, frame controller
-     - 1,060
+     - 604
      - several state bits joined behind their flops, waited for only to
-       start a frame
+       start a frame. The blender's leaves its port 421 ps after its
+       register's clock, and the engine's 371 ps
    * - ``out_fc_eof``, ``out_fc_idle``
      - top-level gate, frame controller
-     - 960, 1,160
+     - 504, 704
      - the end of frame and the idle flag of the output stage and the
        blender joined at the top level
    * - ``m_axis_video_*``
@@ -664,21 +675,18 @@ nets have their own arrival at the driver's port.
 Hold
 ~~~~
 
-The minimum input and output delays count from the clock at a register of the
-unit, the first flip-flop of its netlist, so they follow the unit's own
-insertion at each corner. This takes the top level to balance the clocks of
-all units, as a chip's clock tree would. A net from a flop then changes no
-earlier than 50 ps after the clock, the clock to output and the port buffer at
-BC (``make pnr-unit PNR_UNIT=egb_out``, register to output paths). A driver
-must hold its outputs that long, and a receiver may rely on it, so hold repair
-pads only the paths that are short against the skew within a unit. A fixed
-minimum delay cannot do the same, because the insertion at WC is about twice
-that at BC (268 ps against 139 ps in the engine, ``make pnr``). Such a figure
-either pads every input path at WC or leaves short paths unrepaired at BC.
-Hold is repaired with 5 ps to spare (``HOLD_SLACK_MARGIN``), because the
-detailed route moves a few output paths that global routing left at a slack of
-zero. The hold buffers of every unit, and those of the constraints before the
-port budget, are given in `Unit figures`_.
+The minimum input and output delays count from the same register as the
+maximum delays. At BC no output of a unit changes earlier than 55 ps after the
+clock of its register (the statistics fork, ``make pnr``), and the minimum
+delay takes 50 ps of that. A driver must hold its outputs that long, and a
+receiver may rely on it, so hold repair pads only the paths that are short
+against the skew within a unit. A fixed minimum delay cannot do the same,
+because the insertion at WC is about twice that at BC (269 ps against 137 ps
+in the engine, ``make pnr``). Such a figure either pads every input path at WC
+or leaves short paths unrepaired at BC. Hold is repaired with 5 ps to spare
+(``HOLD_SLACK_MARGIN``), because the detailed route moves a few output paths
+that global routing left at a slack of zero. The hold buffers of every unit
+are given in `Unit figures`_.
 
 The few gates of the top level itself are not laid out: the choice of the
 output stream between the blender and the output stage, the joined
@@ -686,44 +694,40 @@ end-of-frame and idle signals and the constant outputs.
 
 ``make pnr`` runs the units two at a time on two cores each (``PNR_STREAMS``,
 ``PNR_CORES``), the denoise blender first, and ``PNR_UNITS`` selects units.
-Each routed netlist is then proved equivalent to the unit's RTL. With
-``PNR_STREAMS=3 PNR_CORES=2``, all fourteen units took 23 minutes of wall
-time and 1,718 s of CPU time (user and system) on an eight-core machine that
-other jobs shared. The engine, the frame controller and the output stage were
-laid out again after their last change, with ``PNR_UNITS`` naming the three. The denoise blender takes the longest, about 18 minutes on
-its own.
+Each routed netlist is then proved equivalent to the unit's RTL. Twelve units
+took 20 minutes of wall time in this way, on an eight-core machine that other
+jobs shared. The frame controller and the writeback were laid out after their
+last change by a second run, with ``PNR_UNITS`` naming the two.
 
 Unit figures
 ~~~~~~~~~~~~
 
-Every figure below was measured by ``make pnr``. Slacks are in picoseconds.
-The cells and the synthesis slack come from the unit's slow-corner synthesis,
-the slack by the layout estimate. The hold buffers are those that hold repair
-left in the routed unit, and those before were measured by ``make pnr`` with
-the RTL and the constraints that came before the port budget, where the
-snapshot hold was laid out as a unit of its own with one hold buffer.
+Every figure below was measured by ``make pnr``. Slacks and insertion are in
+picoseconds. The cells and the synthesis slack come from the unit's
+slow-corner synthesis, the slack by the layout estimate. The hold buffers are
+those that hold repair left in the routed unit. The insertion is the clock's
+arrival at the latest register at WC and at the earliest at BC.
 
 .. csv-table::
    :header-rows: 1
 
    "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
-   BC", "Hold BC", "Hold buffers", "Hold buffers before", "Unrouted nets",
-   "Router violations", "Equivalence"
-   "mixture engine", "63,610", "3", "309.4", "54.3", "474.3", "6.5", "3,013", "14,200", "0", "0", "proved"
-   "denoise blender", "45,153", "15", "227.7", "41.2", "514.0", "14.3", "182", "15,037", "0", "0", "proved"
-   "frame controller", "44,850", "3", "163.9", "51.3", "486.8", "4.8", "932", "10,891", "0", "0", "proved"
-   "statistics", "31,804", "166", "423.7", "33.4", "485.3", "17.2", "587", "6,476", "0", "0", "proved"
-   "statistics fork", "28,893", "367", "558.8", "39.7", "697.8", "9.2", "56", "865", "0", "0", "proved"
-   "illumination tracker", "28,436", "62", "510.6", "45.4", "670.4", "12.8", "34", "684", "0", "0", "proved"
-   "model writeback", "25,352", "19", "70.1", "27.8", "115.4", "10.2", "994", "3,427", "0", "0", "proved"
-   "model fetch", "19,799", "491", "455.0", "42.7", "742.9", "18.3", "148", "6,283", "0", "0", "proved"
-   "mask morphology", "17,936", "76", "297.7", "26.8", "476.1", "14.7", "1,394", "1,694", "0", "0", "proved"
-   "register file", "11,840", "233", "541.6", "58.5", "695.0", "6.1", "172", "2,884", "0", "0", "proved"
-   "shadow classifier", "8,474", "54", "373.5", "65.5", "455.6", "11.3", "57", "555", "0", "0", "proved"
-   "output stage", "684", "129", "342.1", "44.2", "425.4", "20.1", "1", "14", "0", "0", "proved"
-   "mask fork", "280", "162", "306.9", "36.2", "406.7", "17.1", "0", "1", "0", "0", "proved"
-   "reset synchronizer", "5", "669", "700.8", "33.1", "785.9", "8.6", "0", "1", "0", "0", "proved"
+   BC", "Hold BC", "Hold buffers", "Insertion WC", "Insertion BC", "Unrouted
+   nets", "Router violations", "Equivalence"
+   "mixture engine", "63,661", "15", "168.5", "40.8", "289.8", "6.8", "4,251", "268.6", "136.8", "0", "0", "proved"
+   "frame controller", "49,484", "96", "154.6", "58.9", "284.4", "7.1", "4,729", "272.5", "140.1", "0", "0", "proved"
+   "denoise blender", "45,204", "77", "150.3", "46.4", "287.9", "8.5", "669", "427.6", "202.6", "0", "0", "proved"
+   "statistics", "31,783", "51", "182.0", "37.3", "297.0", "14.5", "484", "184.0", "91.7", "0", "0", "proved"
+   "statistics fork", "28,907", "237", "275.1", "50.6", "345.1", "5.6", "37", "166.4", "81.7", "0", "0", "proved"
+   "illumination tracker", "28,436", "62", "223.6", "48.2", "321.1", "11.4", "13", "155.2", "79.0", "0", "0", "proved"
+   "model writeback", "25,347", "0", "46.0", "30.0", "233.4", "11.9", "1,155", "177.8", "89.4", "0", "0", "proved"
+   "model fetch", "20,063", "216", "253.5", "36.4", "436.3", "17.6", "111", "270.3", "135.8", "0", "0", "proved"
+   "mask morphology", "17,980", "30", "82.3", "30.4", "247.7", "6.9", "1,006", "214.2", "110.8", "0", "0", "proved"
+   "register file", "11,823", "222", "211.9", "56.5", "313.4", "6.0", "460", "151.0", "72.2", "0", "0", "proved"
+   "shadow classifier", "8,471", "7", "103.0", "62.6", "257.6", "8.3", "55", "165.4", "84.1", "0", "0", "proved"
+   "output stage", "685", "48", "195.9", "44.1", "306.4", "17.5", "2", "75.8", "35.7", "0", "0", "proved"
+   "mask fork", "281", "94", "184.8", "34.4", "301.8", "19.4", "0", "70.9", "31.9", "0", "0", "proved"
+   "reset synchronizer", "5", "262", "270.0", "33.0", "342.7", "8.9", "0", "26.4", "11.7", "0", "0", "proved"
 
-The clock insertion at the registers reaches 421 ps at WC in the denoise
-blender, 268 ps in the engine and 249 ps in the frame controller (``make
-pnr``, latest insertion), within the registered launch.
+The worst setup slack of the morphology, 82.3 ps at WC, is on its idle flag,
+which the top level leaves open.

@@ -6,13 +6,12 @@ microarchitecture, 15 of high, 16 of medium and 8 of low severity. Release 1.0
 answers each of them with a change, except R8, where the default of eight
 reads in flight keeps the documented read latency limit of 1.91 us, measured
 by ``make test-stress`` outside CI. Every change is covered by a test in
-``make ci`` except R9f, N23 and N25, which only the synthesis, equivalence
-and layout runs outside CI show.
+``make ci`` except R9f, N23, N25 and N33, which only the synthesis,
+equivalence and layout runs outside CI show.
 
 The registers at the boundaries between units changed the architecture and
 were reviewed in the same way. N26 to N33 give the cases that the review and
-the tests of that change found. N30 was shown not to fail, and N33 has no fix
-yet.
+the tests of that change found. N30 was shown not to fail.
 
 The table gives each case with its change and the test or run that covers
 it.
@@ -497,11 +496,10 @@ it.
        of the two insertions of setup left unchecked, about 250 ps from the
        chain entry (170 ps at WC) into the denoise blender (420 ps).
      - medium
-     - None yet. Counting the maximum delays from a register's clock as well,
-       with a registered launch of 404 ps, left the frame controller 2.3 ps
-       short at WC on the snapshot select of ``fc_fetch_snap``, and the
-       writeback's write error pulse, which follows ``m_axi_model_bresp``
-       through gates, without time. Both paths need a register or a budget of
-       their own before the change can be signed off.
-     - ``make pnr`` (outside CI) with the present budget, listed under known
-       issues
+     - The maximum delays count from a register of the unit as well, with a
+       registered launch of 404 ps (Microarchitecture, Port budget). The
+       frame controller sends ``fc_fetch_snap`` from a flop, and the
+       writeback registers its write error pulse, which then follows the
+       write response by a clock and needs no budget of its own.
+     - ``make pnr`` (outside CI), with the frame controller and the
+       writeback laid out again after their last change
