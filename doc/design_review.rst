@@ -7,7 +7,8 @@ answers each of them with a change, except R8, where the default of eight
 reads in flight keeps the documented read latency limit of 1.91 us, measured
 by ``make test-stress`` outside CI. Every change is covered by a test in
 ``make ci`` except R9f, N23, N25 and N33, which only the synthesis,
-equivalence and layout runs outside CI show.
+equivalence and layout runs outside CI show, and N31, whose default no run
+uses.
 
 The registers at the boundaries between units changed the architecture and
 were reviewed in the same way. N26 to N33 give the cases that the review and
@@ -365,7 +366,7 @@ it.
        sets ``fresh_line`` to the ``init_line`` in use at every frame end.
      - ``make test-top``: ``top_track_cut_steps`` (the step reads 0x4CDF,
        within 3% of 1.2), ``top_track_cut_fresh``; ``make test-tracker``;
-       ``make test-engine``; ``make mutants`` (rows M80 to M82)
+       ``make test-engine``; ``make mutants`` (rows M80 and M82)
    * - N21
      - A frame that loses beats to input overflow and has no later start of
        frame. The harness could not tell a block that had stopped from a
