@@ -43,12 +43,6 @@ module model_dma_joint_fv
     input logic [             1:0] bresp
 );
 
-`ifdef GLUE_CHECK
-  localparam bit LEMMA_ASSUMED = 1'b0;
-`else
-  localparam bit LEMMA_ASSUMED = 1'b1;
-`endif
-
   localparam int unsigned ID_W = 3;
   localparam int unsigned FRAMES = 4;
   localparam int unsigned REC_CNT_W = 16;
@@ -81,7 +75,7 @@ module model_dma_joint_fv
 
   // the fetch's lemma, proved by its own task
   fetch_fence_lemma #(
-      .ASSUME   (LEMMA_ASSUMED),
+      .ASSUME   (1'b1),
       .MAX_LINES(MAX_LINES),
       .REC_CNT_W(REC_CNT_W)
   ) u_fetch_lemma (
@@ -151,7 +145,7 @@ module model_dma_joint_fv
     end
   end
 
-  // the writeback's lemma, proved by the fence task, in the frames of this harness
+  // the writeback's lemma in the frames of this harness, proved by prove and assumed by buffer
   logic [ID_W-1:0] owed_ahead;
 
   assign owed_ahead = owed_id - fence_id;
@@ -159,32 +153,32 @@ module model_dma_joint_fv
   always_comb begin
     if (rst_n) begin
       if (!last_valid_q) begin
-        `LEMMA ((fence.seq == '0) && fence.closed && (fence.lines_done == '0));
+        wb_reset : `LEMMA ((fence.seq == '0) && fence.closed && (fence.lines_done == '0));
       end else if (move) begin
-        `LEMMA ((fence.lines_done == '0) &&
+        wb_move : `LEMMA ((fence.lines_done == '0) &&
             (fence.seq == u_read.u_dma.frame_seq_q[slot(fence_id)]));
       end else begin
-        `LEMMA ((fence.seq == fence_last_q.seq) &&
+        wb_hold : `LEMMA ((fence.seq == fence_last_q.seq) &&
             (!fence_last_q.closed || (fence.closed &&
             (fence.lines_done == fence_last_q.lines_done))) &&
             ((fence.lines_done == fence_last_q.lines_done) ||
             (fence.lines_done == fence_last_q.lines_done + 1'b1)));
       end
-      `LEMMA (fence.open == !fence.closed);
-      `LEMMA (!u_read.u_dma.closed_pulse || !fence.closed);
+      wb_open_flag : `LEMMA (fence.open == !fence.closed);
+      wb_pulse_open : `LEMMA (!u_read.u_dma.closed_pulse || !fence.closed);
       if (last_valid_q) begin
-        `LEMMA (closed_pulse_last_q == (fence.closed && !fence_last_q.closed));
+        wb_pulse_closes : `LEMMA (closed_pulse_last_q == (fence.closed && !fence_last_q.closed));
       end
       // the fence never shows a frame that has passed no record on, nor more lines than it has
       if (moved_q || move) begin
-        `LEMMA ((ID_W'(u_read.u_dma.start_id_q - fence_id) > ID_W'(FRAMES)) ||
+        wb_fence_lines : `LEMMA ((ID_W'(u_read.u_dma.start_id_q - fence_id) > ID_W'(FRAMES)) ||
             (REC_CNT_W'(fence.lines_done) * REC_CNT_W'(u_read.u_dma.frame_pairs_q[slot(fence_id)]) <=
             REC_CNT_W'(u_read.u_dma.frame_total_q[slot(fence_id)])));
-        `LEMMA (ID_W'(u_read.u_dma.send_id_q - ID_W'(u_read.u_dma.send_count_q == '0) - fence_id) <=
+        wb_fence_sent : `LEMMA (ID_W'(u_read.u_dma.send_id_q - ID_W'(u_read.u_dma.send_count_q == '0) - fence_id) <=
             ID_W'(FRAMES));
       end
       if (u_read.u_dma.owed_q) begin
-        `LEMMA ((ID_W'(owed_id - u_read.u_dma.close_id_q) <
+        wb_owed : `LEMMA ((ID_W'(owed_id - u_read.u_dma.close_id_q) <
             ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.close_id_q)) &&
             ((owed_ahead != '0) || (!fence.closed &&
             (REC_CNT_W'(fence.lines_done) <= owed_line))));
@@ -371,5 +365,9 @@ module model_dma_joint_fv
           ((owed_id != u_read.u_dma.read_id_q) || (u_read.u_dma.read_watch_q != '0))));
     end
   end
+
+`ifdef GLUE_CHECK
+  `include "model_dma_glue_inv.sv"
+`endif
 
 endmodule

@@ -18,12 +18,12 @@ FORMAL_WRITE_TARGETS := $(addprefix formal-,$(FORMAL_WRITE_RUNS))
 FORMAL_FENCE_RUNS := wb_fence.lemma wb_fence.cover
 FORMAL_FENCE_TARGETS := $(addprefix formal-,$(FORMAL_FENCE_RUNS))
 
-# the joint properties from the two fence lemmas, which it assumes, and from the helpers of the
-# read and write tasks, so it runs only once those have passed
-FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.buffer model_dma_joint.glue
+# the joint properties and the writeback's lemma in the joint frame numbers, from the fetch's lemma
+# and the helpers of the read and write tasks, which they assume, so they run only once those have
+# passed
+FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.buffer
 FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
-FORMAL_JOINT_LEMMAS := formal-wb_fence.lemma formal-fetch_fence.prove $(FORMAL_READ_TARGETS) \
-  $(FORMAL_WRITE_TARGETS)
+FORMAL_JOINT_LEMMAS := formal-fetch_fence.prove $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS)
 
 # proofs too long for CI, run by formal-long
 FORMAL_LONG := model_dma.small_bmc
