@@ -2,7 +2,7 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof, the longest first
-FORMAL_RUNS := writeback.bmc model_dma.short \
+FORMAL_RUNS := writeback.bmc model_dma.short writeback.prove \
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 

@@ -2,6 +2,9 @@ module writeback_fv
   import egb_pkg::*;
 #(
     parameter int unsigned WB_CREDITS = 64,
+    parameter int unsigned WB_BUF_WORDS = 64,
+    parameter int unsigned WB_WRITES_MAX = 16,
+    parameter int unsigned WB_AWQ_DEPTH = 64,
     parameter int unsigned MIN_PAIRS = 3,
     parameter int unsigned MAX_PAIRS = 3,
     parameter int unsigned MIN_LINES = 2,
@@ -201,7 +204,10 @@ module writeback_fv
   // the unit
 
   egb_writeback #(
-      .WB_CREDITS(WB_CREDITS)
+      .WB_CREDITS(WB_CREDITS),
+      .BUF_WORDS (WB_BUF_WORDS),
+      .WRITES_MAX(WB_WRITES_MAX),
+      .AWQ_DEPTH (WB_AWQ_DEPTH)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -403,7 +409,7 @@ module writeback_fv
           (aw_next_q + REC_CNT_W'(awlen) + 1'b1 <= aw_ready_beats));
       write_no_4k_cross : assert (!awvalid || ((awlen < 8'(BURST_MAX_BEATS)) &&
           ((13'(awaddr[11:0]) + 13'({awlen, 6'd0}) + 13'd64) <= 13'(BOUNDARY_BYTES))));
-      write_outstanding : assert (writes_q <= OUT_W'(WRITES_MAX));
+      write_outstanding : assert (writes_q <= OUT_W'(WB_WRITES_MAX));
       write_data_after_address : assert (!wvalid || (w_owed_q != '0));
       write_last_beat : assert (!wvalid || (wlast == (w_beat_q == burst_len_q[w_ptr_q])));
       write_strobe : assert (!wvalid || (wstrb == ((wlast && burst_half_q[w_ptr_q]) ?
@@ -435,6 +441,10 @@ module writeback_fv
           REC_CNT_W'(pairs_q * lines_q)));
     end
   end
+
+`ifdef WRITEBACK_INV
+  `include "writeback_inv.sv"
+`endif
 
   // unused outputs
   assign unused = ^{wdata, closed_pulse, write_error, bresp};
