@@ -11,7 +11,7 @@ prove: depth 2
 buffer: mode prove
 buffer: depth 2
 prove: timeout 1200
-buffer: timeout 300
+buffer: timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -2,7 +2,7 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof, the longest first
-FORMAL_RUNS := writeback.bmc model_dma.short writeback.prove \
+FORMAL_RUNS := writeback.bmc model_dma.short writeback.prove writeback.prove_small \
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
@@ -26,7 +26,7 @@ FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
 FORMAL_JOINT_LEMMAS := formal-fetch_fence.prove $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS)
 
 # proofs too long for CI, run by formal-long
-FORMAL_LONG := model_dma.small_bmc
+FORMAL_LONG := model_dma.small_bmc writeback.prove_full
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
