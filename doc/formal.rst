@@ -14,14 +14,15 @@ not from the RTL.
    :widths: 26 54 20
 
    "Target", "Runs", "In CI"
-   "``make formal``", "every task of `Unit results`_, and ``model_dma.bmc``,
+   "``make formal``", "every task of `Unit results`_ but
+   ``writeback.prove_full``, and ``model_dma.bmc``,
    ``model_dma.short`` and the read, write and joint tasks of `Fetch and
    writeback together`_. Fails on any failed, undecided or unreached
    result", "yes"
    "``make formal-known``", "``model_dma.pdr`` to its 300 s limit. Fails when
    it passes or ends other than undecided or on an assertion", "no"
-   "``make formal-long``", "``model_dma.small_bmc``, with a 3,600 s
-   limit", "no"
+   "``make formal-long``", "``model_dma.small_bmc``, with a 3,600 s limit,
+   and ``writeback.prove_full``, with a 1,800 s limit", "no"
    "``make formal-faults``", "each fault of ``dv/formal/faults.txt`` on a copy
    of its unit, the rows side by side on make's job slots. Fails unless the
    named task fails", "yes"
@@ -49,7 +50,10 @@ Unit harnesses
    "``egb_regs``", "the full register file. APB transfers follow the protocol,
    and events, commits and the other inputs are free."
    "``egb_writeback``", "``WB_CREDITS`` 64, frames of 3 pairs by 2 lines, any
-   base below 16 KB, any sequence number other than the last. The engine sends
+   base below 16 KB, any sequence number other than the last.
+   ``writeback.prove_small`` builds the smallest queues of the small model
+   (``WB_CREDITS`` 4, ``BUF_WORDS`` 8, ``WRITES_MAX`` 2, ``AWQ_DEPTH``
+   4). The engine sends
    a record or cut marker in any cycle with a credit, and a cut only after a
    frame's first record. AW, W and B handshakes are free, and B arrives only
    for a burst whose last beat was sent."
@@ -82,12 +86,13 @@ Unit properties
    0xFFFF"
    "write bursts of a frame start at its base, follow in address order, cover
    only records received, and end only after 16 beats, at a 4 KB page or at
-   the frame end", "``writeback.bmc``", "16-beat bursts, frames wider than 3
-   pairs"
+   the frame end", "``writeback.prove_small``,
+   ``writeback.prove_full``", "16-beat bursts, frames wider than 3 pairs"
    "W beats follow their AW, ``wlast`` ends each burst, ``wstrb`` is the low
    half exactly on the last beat of a frame with an odd record count, and at
-   most 16 writes are outstanding", "``writeback.bmc``", "the outstanding
-   limit is not reached"
+   most 16 writes are outstanding", "``writeback.prove`` (``wstrb`` in
+   ``prove_small`` and ``prove_full``)", "the outstanding limit is not
+   reached"
    "the fence shows the frame of the last B response, counts only lines whose
    every record is acknowledged, and closes only once its frame ended with
    every write acknowledged. Line reports come in order and only for
@@ -97,6 +102,21 @@ Unit properties
 The writeback's cover task reaches a report of line 1, a frame that closes
 before the next frame's first write, a write burst split at a page and a cut
 frame.
+
+The helper assertions of the writeback's proofs are in
+``dv/formal/writeback_inv.sv``. For the W side they follow the outstanding
+writes and the stream of W beats from the output queue and the RAM read
+through the write queue, each beat against the length and strobe that the
+harness recorded when its burst was accepted. For the AW side
+(``WRITEBACK_AW_INV``) they give every burst queue entry, the burst builder
+and the beat stage their frame, counted back from the intake by the frame
+ends after them, and their beat offset in that frame. The first entry that
+carries beats belongs to the frame being written, a frame end closes its
+frame at its last beat, a cut marker follows only a frame of an even record
+count, and only the last burst of a frame is short of 16 beats and of its
+page. The outstanding bursts lie in order between the frame of the last B
+response and the frame being written, and the credits reserve a burst queue
+entry each.
 
 Fetch
 -----
@@ -258,9 +278,11 @@ pointers complete the set.
 Unit results
 ------------
 
-Every task below passes in ``make formal``. The fetch and fence tasks have a
-limit of 300 s each. The CPU seconds are those of one run of the task's
-target, and the tasks without a figure were not timed apart.
+Every task below passes in ``make formal``, except ``writeback.prove_full``,
+which passes in ``make formal-long``. The fetch, fence and writeback proof
+tasks have a limit of 300 s each, and ``writeback.prove_full`` of 1,800 s.
+The CPU seconds are those of one run of the task's target, and the tasks
+without a figure were not timed apart.
 
 .. csv-table::
    :header-rows: 1
@@ -288,6 +310,12 @@ target, and the tasks without a figure were not timed apart.
    "5", "``formal-fetch_fence.cover``"
    "``writeback.bmc``", "smtbmc bitwuzla", "16 cycles", "",
    "``formal-writeback.bmc``"
+   "``writeback.prove``", "smtbmc bitwuzla, k-induction", "unbounded (k =
+   2)", "17", "``formal-writeback.prove``"
+   "``writeback.prove_small``", "smtbmc bitwuzla, k-induction", "unbounded (k
+   = 2)", "19", "``formal-writeback.prove_small``"
+   "``writeback.prove_full``", "smtbmc bitwuzla, k-induction", "unbounded (k
+   = 2)", "537", "``formal-writeback.prove_full`` (``formal-long``)"
    "``writeback.cover``", "smtbmc bitwuzla", "16 cycles, every cover reached",
    "", "``formal-writeback.cover``"
    "``wb_fence.lemma``", "smtbmc bitwuzla, k-induction", "unbounded (k = 1)",
@@ -311,13 +339,13 @@ Unit fault checks
 -----------------
 
 ``make formal-faults`` plants each row of ``dv/formal/faults.txt`` in a copy
-of its unit and requires the named task to fail. Each of the 19 unit faults
+of its unit and requires the named task to fail. Each of the 21 unit faults
 below makes its task fail. ``wb_fence.bmc`` checks the assertions and helpers
 of ``wb_fence.lemma`` to 20 clocks from reset and is run only by its fault
 rows. The faults of the joint proof are listed under `Fetch and writeback
 together`_.
 
-Each unit fault except the last two was also applied to a copy of the sources
+Each unit fault except the last three was also applied to a copy of the sources
 and run in simulation with the unit's checker bound and the error limit
 raised. These runs lie outside any make target. Fetch and writeback faults ran
 in the ``FETCH_OUTSTANDING`` 8 build of ``test-dma`` with ``--set all``,
@@ -365,8 +393,10 @@ simulation`_).
    "``fetch_run_alias``", "the start after a bypass run leaves the fence
    trusted", "``fetch_fence.prove``, helper ``frame_order``,
    3", "``read_fence``"
-   "``writeback_page_early``", "page test on address 0x3E", "``writeback.bmc``,
-   write burst split", "``write_split``"
+   "``writeback_page_early``, ``writeback_page_early_small``", "page test on
+   address 0x3E", "``writeback.bmc``, write burst split.
+   ``writeback.prove_small``, helper ``inv_awq_page``, induction
+   step", "``write_split``"
    "``writeback_line_early``, ``wb_fence_line_early``", "walker target one
    past the burst's lines", "``writeback.bmc``, reports only for acknowledged
    lines. ``wb_fence.bmc``, helper ``inv_fence_frame``, 8", "``report_acked``,
@@ -379,6 +409,9 @@ simulation`_).
    lines", "``wb_fence.bmc``, helper ``inv_walker``, 13", "not run"
    "``wb_fence_move_unclosed``", "a response taken while the closure is
    pending", "``wb_fence.bmc``, ``fence_hold``, 8", "not run"
+   "``writeback_last_early``", "the RAM read ends each W burst a beat
+   early", "``writeback.prove``, helper ``inv_w_stream``, induction
+   step", "not run"
 
 The steps of the unbounded tasks are those of the base case, a trace from
 reset. Most of these faults fail a helper first, because the helpers state
@@ -610,28 +643,46 @@ It assumes the helpers and assertions of the read and write tasks, which
 ``model_dma_read.cut``, ``model_dma_read.order`` and ``model_dma_write.write``
 prove on the same harness. It assumes the fetch's lemma, ``fetch_fence_lemma``
 with ``ASSUME`` set on the fetch's start port, start take, AR and fence, which
-``fence_shown`` of ``fetch_fence.prove`` proves. Of the writeback it assumes
-the fence port rules, a move to the sequence number of the new frame, a fence
-frame that has passed records on, and that a frame owing the watched beat is
-not closed and, while the fence shows it, is open with ``lines_done`` at most
-the line of the beat's last record. ``wb_fence.lemma`` proves these as
-``fence_move_step``, ``fence_hold``, ``fence_reset``, ``fence_lines``,
-``fence_open_flag``, ``fence_close_pulse``, ``fence_frame_seq``,
-``fence_intake`` and ``fence_watched``. ``buffer`` also assumes
-``read_after_write`` and ``write_after_read``, which ``prove`` proves without
-assuming ``buffer_two_frames``.
+``fence_shown`` of ``fetch_fence.prove`` proves.
 
-The writeback's lemma is restated in the harness's frame numbers. The fence
-frame is counted by the moves of the fence (``closed`` falling), which
-``fence_move_step`` shows to step one frame at a time through the model
-frames in start order. The helpers of the joint task (``joint_`` assertions)
-tie the fetch lemma's state to the harness's ring of frames, count the frames
-taken since the last one taken without the fence, and show that the fence has
-reached that frame whenever the lemma has seen ``closed`` low. The evidence
-that the lemma has collected (ahead, closed, lines) then holds of the fence
-frame now. A debt lies inside its frame and the records that the frame passes
-on, is owed by a frame taken since the last unfenced take, and has its AW sent
-exactly when the write pointer has passed it.
+Of the writeback, the harness states the fence port rules, a move to the
+sequence number of the new frame, a fence frame that has passed records on,
+and that a frame owing the watched beat is not closed and, while the fence
+shows it, is open with ``lines_done`` at most the line of the beat's last
+record. These are the properties of ``wb_fence.lemma`` (``fence_move_step``,
+``fence_hold``, ``fence_reset``, ``fence_lines``, ``fence_open_flag``,
+``fence_close_pulse``, ``fence_frame_seq``, ``fence_intake`` and
+``fence_watched``) restated in the harness's frame numbers, as the ``wb_``
+assertions. ``prove`` asserts them, together with ``read_after_write``,
+``write_after_read`` and the ``joint_`` helpers, and ``buffer`` assumes them
+and the two properties.
+
+The restated lemma is proved on the joint model itself, by the helpers of
+``dv/formal/model_dma_glue_inv.sv`` (``GLUE_CHECK``, ``glue_`` assertions).
+They give the frame, sequence number and tag of every item in the writeback's
+intake, beat stage, burst builder and queues, and of the fence, by the
+frames of the harness, and the harness's count of outstanding writes. Each
+item's line count stays within its frame's height, within the records up to
+the end of its last beat and, once the item has been issued on AW, within the
+beats that its frame has issued. The walker holds its reported line at or
+below its target, and the fence target follows the same bounds. While a beat
+is owed, no item of the owing frame ahead of the beat's burst ends the frame
+or counts a line past the beat's last record, the burst that carries the beat
+sits in the response queue behind exactly the writes that the harness counts
+ahead of it, and the walker of the owing frame neither closes nor targets a
+line past the beat. A burst that the fetch still presents after its frame's
+cut lies past every record that the frame passes on.
+
+The fence frame is counted by the moves of the fence (``closed`` falling),
+which step one frame at a time through the model frames in start order. The
+``joint_`` helpers tie the fetch lemma's state to the harness's ring of
+frames, count the frames taken since the last one taken without the fence,
+and show that the fence has reached that frame whenever the lemma has seen
+``closed`` low. The evidence that the lemma has collected (ahead, closed,
+lines) then holds of the fence frame now. A debt lies inside its frame and
+the records that the frame passes on, is owed by a frame taken since the last
+unfenced take, and has its AW sent exactly when the write pointer has passed
+it.
 
 ``read_after_write`` then follows. If frame r presents a burst over a beat
 that an earlier frame o still owes, the fetch's lemma gives evidence about
@@ -647,20 +698,19 @@ frame has sent all its W beats, so the records that wait for W belong to the
 fence frame and the one after it.
 
 The argument is not circular. The fetch's lemma is proved with the fence as a
-free input and the writeback's with a free engine and memory, so neither proof
-assumes anything of the other unit. In the joint task each lemma constrains
-only its own unit's outputs. The fence that the fetch reads is a register of
-the writeback, set by responses of earlier clocks, and the records that the
-writeback receives come from the engine, not from the fetch. The restatement
-in frame numbers is not proved. ``model_dma_joint.glue`` checks it, and the
-fetch's lemma, as assertions on the joint model for 20 clocks from reset.
+free input, so its proof assumes nothing of the writeback, and in the joint
+task it constrains only the fetch's outputs. ``prove`` assumes nothing of the
+writeback's fence, and ``buffer`` assumes only what ``prove`` proves on the
+same harness without assuming ``buffer_two_frames``. ``wb_fence.lemma`` is
+the writeback's own proof of the same fence properties with a free engine and
+memory, and the joint proof does not rest on it.
 
 Results
 ~~~~~~~
 
-``make formal`` runs the joint tasks only after ``formal-wb_fence.lemma``,
-``formal-fetch_fence.prove`` and the read and write tasks have passed, and
-``buffer`` only after ``prove``. Each joint task has a limit of 300 s. CPU
+``make formal`` runs the joint tasks only after ``formal-fetch_fence.prove``
+and the read and write tasks have passed, and ``buffer`` only after
+``prove``. ``prove`` has a limit of 1,200 s and ``buffer`` of 600 s. CPU
 seconds are given where the task's target was timed.
 
 .. csv-table::
@@ -683,14 +733,11 @@ seconds are given where the task's target was timed.
    ``frames_in_order``, ``burst_queue_room``", "pass,
    unbounded", "``formal-model_dma_write.write``"
    "``model_dma_joint.prove`` (small, smtbmc bitwuzla, k = 2)",
-   "``read_after_write``, ``write_after_read``", "pass, unbounded, 118 CPU
-   s", "``formal-model_dma_joint.prove``"
+   "``read_after_write``, ``write_after_read`` and the restated writeback
+   lemma", "pass, unbounded, 439 CPU s", "``formal-model_dma_joint.prove``"
    "``model_dma_joint.buffer`` (small, smtbmc bitwuzla, k = 2)",
-   "``buffer_two_frames`` and the W-side helpers", "pass, unbounded, 204 CPU
+   "``buffer_two_frames`` and the W-side helpers", "pass, unbounded, 247 CPU
    s", "``formal-model_dma_joint.buffer``"
-   "``model_dma_joint.glue`` (small, smtbmc bitwuzla)", "the restated
-   writeback lemma and the fetch's lemma", "pass to 20 cycles, 96 CPU
-   s", "``formal-model_dma_joint.glue``"
    "``model_dma.pdr`` (full model, abc pdr)", "all twelve", "undecided at the
    300 s limit, none proved (known failure)", "``formal-known``"
    "``model_dma.small_bmc`` (small, smtbmc bitwuzla, 114 cycles)", "all
@@ -755,14 +802,17 @@ bmc3, 68 cycles, 300 s limit).
    ``burst_queue_room``, 18. ``model_dma_write.write``, ``burst_queue_room``
    and ``inv_awq_pointers``, induction step.
    ``model_dma_deep.burst_queue_room``, 18"
+   "``model_fence_move_unclosed``", "a response taken while the closure is
+   pending", "``model_dma_joint.prove``, ``wb_hold`` and helper
+   ``glue_fence_frame``, induction step"
 
-Every one of the 47 rows of ``dv/formal/faults.txt`` (28 above and 19 under
-`Unit fault checks`_) makes its task fail. The joint tasks assume both
-lemmas, so a fault in either unit's fence shows in that unit's lemma task, not
-in ``prove`` or ``buffer``, and its copies name the fetch's own tasks, which
-reach the fault within a few clocks of the take. ``glue`` does not catch
-``model_fence_bypass`` in its 20 clocks, because no frame reads under the
-fence that early. No planted fault fails ``buffer_two_frames`` itself.
+Every one of the 50 rows of ``dv/formal/faults.txt`` (29 above and 21 under
+`Unit fault checks`_) makes its task fail. The joint tasks assume the fetch's
+lemma, so a fault in the fetch's fence shows in the fetch's own tasks, which
+reach the fault within a few clocks of the take. ``prove`` asserts the
+writeback's lemma, so ``model_fence_move_unclosed``, a fault in the
+writeback's fence, fails it. No planted fault fails ``buffer_two_frames``
+itself.
 ``read_once`` and ``write_once`` have no fault of their own, because the
 faults that break them fail ``read_in_order`` or ``write_in_order`` first.
 ``test-dma`` fails on each of the seven distinct faults of the full model. The
@@ -777,8 +827,9 @@ response of its writes, and frames reach the writeback in the order of their
 starts. The bound of four open frames, an assumption of the proof, is
 asserted by ``egb_frame_ctrl_chk`` at every fetch start in ``test-top``,
 together with the rule that the writeback never closes a frame that is not
-open. The ``joint_`` helpers and the restated writeback lemma have no checker
-assertion, and the two fence lemmas are stated by the unit checkers.
+open. The ``joint_`` and ``glue_`` helpers and the restated writeback lemma
+(``wb_`` assertions) have no checker assertion, and the two fence lemmas are
+stated by the unit checkers.
 
 .. csv-table::
    :header-rows: 1
@@ -878,25 +929,31 @@ Limits
 
 The proofs leave the following open.
 
-* The composition rests on the writeback's lemma restated in the joint
-  harness's frame numbers. The translation is argued under `Composition`_ and
-  checked by ``model_dma_joint.glue`` for 20 clocks only.
-* The writeback's own proof (``writeback.bmc``) is bounded to 16 clocks, so
-  ``write_split``, ``write_no_4k_cross``, ``write_strobe``,
-  ``write_last_beat``, ``write_attributes``, ``report_acked`` and
-  ``report_in_order`` are not proved without a bound at full size, and states
-  first reached later, such as a full write queue or the 16th outstanding
-  write, are not checked. Its fence properties are proved without a bound
-  only at the small model's size (``wb_fence.lemma``).
+* The writeback's fence and report properties in its own harness
+  (``fence_reset``, ``fence_frame``, ``fence_lines_acked``,
+  ``fence_closed_acked``, ``report_acked`` and ``report_in_order``) are
+  checked by ``writeback.bmc`` for 16 clocks only, which hold no whole frame
+  of its harness, because a 3 by 2 frame shows closed at clock 17 at the
+  earliest. They were not proved without a bound after the second attempt. The same fence rules are proved without a
+  bound at the small model's size by ``wb_fence.lemma``, and in the joint
+  harness's frame numbers by ``model_dma_joint.prove``.
+* The writeback's AW-side properties are proved at full size only by
+  ``writeback.prove_full``, in ``formal-long``, because it takes about 540
+  CPU seconds. ``make formal`` proves them at the smallest queues
+  (``prove_small``).
 * ``fetch.progress`` (``frame_drained``) is a bounded response, checked for
-  60 clocks on a single 64 by 1 frame after reset, which drains in 56. abc
-  pdr, with the harness's other properties assumed, ends undecided at its
-  300 s limit after 24 of those 56 clocks, and k-induction would need a
-  helper for the state of every clock of the frame. Larger and later frames,
-  fence waits and cuts are outside the check.
+  60 clocks on a single 64 by 1 frame after reset, one whole frame of its
+  harness, which drains in 56. It was not proved without a bound after the
+  second attempt. abc pdr, with the harness's other properties assumed, ends
+  undecided at its 300 s limit after 24 of those 56 clocks, and k-induction
+  would need a helper for the state of every clock of the frame. Larger and
+  later frames, fence waits and cuts are outside the check.
 * The joint properties are proved without a bound only on the small model.
-  ``model_dma.pdr`` on the full model stays in ``formal-known``, and the full
-  model is checked only by ``model_dma.bmc`` and ``short``.
+  ``model_dma.pdr`` on the full model is undecided at its 300 s limit
+  (``formal-known``) and was not proved without a bound after the second
+  attempt. The full model is checked only by ``model_dma.bmc`` for 23 clocks
+  and ``short`` for 34, which hold no whole frame, because the first frame
+  closes at clock 69 with 64 by 1 frames and at 104 with 66 by 2.
 * The joint proof leaves out record data, the line map and the frame
   controller and engine RTL, because it states their rules as an environment.
 * The harnesses use sizes far below the specification's minimum of 64 by 32.
