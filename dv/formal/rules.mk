@@ -2,7 +2,7 @@ SBY ?= sby
 FORMAL_BUILD := $(BUILD)/formal
 
 # proof file and task of every proof, the longest first
-FORMAL_RUNS := writeback.bmc model_dma.short \
+FORMAL_RUNS := writeback.bmc model_dma.short writeback.prove writeback.prove_small \
   input_fifo.prove_wide line_map.prove model_dma.bmc writeback.cover input_fifo.prove regs.prove
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_RUNS))
 
@@ -18,15 +18,15 @@ FORMAL_WRITE_TARGETS := $(addprefix formal-,$(FORMAL_WRITE_RUNS))
 FORMAL_FENCE_RUNS := wb_fence.lemma wb_fence.cover
 FORMAL_FENCE_TARGETS := $(addprefix formal-,$(FORMAL_FENCE_RUNS))
 
-# the joint properties from the two fence lemmas, which it assumes, and from the helpers of the
-# read and write tasks, so it runs only once those have passed
-FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.buffer model_dma_joint.glue
+# the joint properties and the writeback's lemma in the joint frame numbers, from the fetch's lemma
+# and the helpers of the read and write tasks, which they assume, so they run only once those have
+# passed
+FORMAL_JOINT_RUNS := model_dma_joint.prove model_dma_joint.buffer
 FORMAL_JOINT_TARGETS := $(addprefix formal-,$(FORMAL_JOINT_RUNS))
-FORMAL_JOINT_LEMMAS := formal-wb_fence.lemma formal-fetch_fence.prove $(FORMAL_READ_TARGETS) \
-  $(FORMAL_WRITE_TARGETS)
+FORMAL_JOINT_LEMMAS := formal-fetch_fence.prove $(FORMAL_READ_TARGETS) $(FORMAL_WRITE_TARGETS)
 
 # proofs too long for CI, run by formal-long
-FORMAL_LONG := model_dma.small_bmc
+FORMAL_LONG := model_dma.small_bmc writeback.prove_full
 FORMAL_LONG_TARGETS := $(addprefix formal-,$(FORMAL_LONG))
 
 # proofs that fail on the present RTL, each listed with its reason under Known issues
