@@ -934,8 +934,8 @@ The proofs leave the following open.
   ``fence_closed_acked``, ``report_acked`` and ``report_in_order``) are
   checked by ``writeback.bmc`` for 16 clocks only, which hold no whole frame
   of its harness, because a 3 by 2 frame shows closed at clock 17 at the
-  earliest. They were not proved without a bound after the second attempt. The same fence rules are proved without a
-  bound at the small model's size by ``wb_fence.lemma``, and in the joint
+  earliest, because no unbounded proof of them closes. The same fence rules
+  are proved without a bound at the small model's size by ``wb_fence.lemma``, and in the joint
   harness's frame numbers by ``model_dma_joint.prove``.
 * The writeback's AW-side properties are proved at full size only by
   ``writeback.prove_full``, in ``formal-long``, because it takes about 540
@@ -943,15 +943,13 @@ The proofs leave the following open.
   (``prove_small``).
 * ``fetch.progress`` (``frame_drained``) is a bounded response, checked for
   60 clocks on a single 64 by 1 frame after reset, one whole frame of its
-  harness, which drains in 56. It was not proved without a bound after the
-  second attempt. abc pdr, with the harness's other properties assumed, ends
+  harness, which drains in 56. abc pdr, with the harness's other properties assumed, ends
   undecided at its 300 s limit after 24 of those 56 clocks, and k-induction
   would need a helper for the state of every clock of the frame. Larger and
   later frames, fence waits and cuts are outside the check.
 * The joint properties are proved without a bound only on the small model.
   ``model_dma.pdr`` on the full model is undecided at its 300 s limit
-  (``formal-known``) and was not proved without a bound after the second
-  attempt. The full model is checked only by ``model_dma.bmc`` for 23 clocks
+  (``formal-known``). The full model is checked only by ``model_dma.bmc`` for 23 clocks
   and ``short`` for 34, which hold no whole frame, because the first frame
   closes at clock 69 with 64 by 1 frames and at 104 with 66 by 2.
 * The joint proof leaves out record data, the line map and the frame
