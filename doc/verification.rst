@@ -367,17 +367,20 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
        ``top_first_frame_faults``
      - every input length fault and cut, under memory stress and in the
        first frame. An output line cut in mid-line ends with ``tlast``
+   * - ``top_first_frame_cut_short``
+     - the first frame after reset and the first model frame after a bypass
+       run are cut ten pixels into line 0, so each writes a single burst, and
+       the frame after each is read under the fence
    * - ``top_read_error``, ``top_write_error``, ``top_late_write_cut``,
        ``top_cut_invalidate``
      - SLVERR and DECERR on single bursts, and late write responses of cut
        frames with model resets, the next frame waiting for the fence
    * - ``top_write_error_last``
      - SLVERR on the last line of frames 0 to 4, with write responses 800 to
-       1,000 clocks late, so each frame closes after its output and its
-       FRAME_DONE comes four clocks after its last write error pulse. The
+       1,000 clocks late, so each frame closes after its output. The
        top-level checker asserts that at every FRAME_DONE each write error
        of every frame that the writeback has closed has reached the register
-       file. A copy whose pulse came five clocks after its response fails
+       file
        that assertion in this case, and one with four clocks passes
    * - ``top_seq_alias_128``, ``top_seq_alias_255``, ``top_seq_alias_511``
      - a bypass run of 128, 255 or 511 frames, then a cut model frame with
@@ -760,6 +763,8 @@ Every row runs the test of its unit, except those below.
      - Lines, and what catches them
    * - M25, M28, M32, ``mutant-test-top-frame``
      - frame controller, top-level cases
+   * - M48 to M51, ``mutant-test-shadow``
+     - shadow classifier, ``test-shadow`` and ``test-shadow-model``
    * - M30, ``mutant-test-top-chain``
      - output stage, the target's three cases
    * - M56 to M59, ``mutant-test-denoise`` (``test-denoise``)
@@ -836,19 +841,19 @@ in ``top_bypass_cut_stall``, ``top_bypass_after_cut`` and a copy of
 ``top_bypass`` with write responses 3,000 to 4,000 clocks late, but M71 passes
 every top-level case. The controller also waits for FRAME_DONE of every
 earlier frame, and a unit ends a frame only once it is empty, so both units
-are then idle and the fault's OR gives the design's AND. A checker copy that
-counted clocks with every frame done and either unit busy found none in seven
-cut and bypass cases (``test-top``). The specification does not require that
+are then idle and the fault's OR gives the design's AND. The specification does not require that
 order, so the join stays, and the row is waived because the argument is not
 proved.
 
 M38 plants the same fault on the same line as M01, because the draw does not
-skip lines that the table already holds. Eleven rows are dropped, because the
+skip lines that the table already holds. Eight rows are dropped, because the
 RTL holds none of their lines: M33, M35 (engine) and M39 (tracker) since the
-engine and the tracker were restaged, and M47 (morphology), M61, M62 (mask
-fork), M78, M79, M81 (engine), M87 (shadow classifier) and M89 (statistics)
-since those units take their inputs through skid buffers. They stay in the
-table. No rows have been drawn on the skid buffers themselves. M52 to M54 are caught by the statistics testbench's cycle watchdog,
+engine and the tracker were restaged, and M47 (morphology), M78, M79, M81
+(engine) and M89 (statistics) since those units take their inputs through skid
+buffers. They stay in the table. The lines of M61, M62 (mask fork) and M87
+(shadow classifier) moved with the skid buffers to places where their text
+occurs twice in the file, so their rows give the new line numbers. No rows
+have been drawn on the skid buffers themselves. M52 to M54 are caught by the statistics testbench's cycle watchdog,
 after it has already reported mismatches. M69 is caught only by
 ``test-stats-gate``. No top-level case can catch it, because at the top the
 blender takes a frame's first result before the statistics unit takes the
@@ -1014,7 +1019,7 @@ fault, the longest first and with totals. A recipe is counted under the first
 target in that order that needs it, and a figure that the run did not write
 is printed as missing.
 
-The run must stay within 7,500 CPU seconds. The planted-fault runner runs
+The run is budgeted at 7,500 CPU seconds, which no check enforces. The planted-fault runner runs
 every row's target on the unchanged design once, in one copy of the tree,
 beside the rows. The equivalence proofs of the planted faults box the units
 and submodules that their fault does not reach, and give wide registers to
