@@ -167,11 +167,10 @@ Testbenches
      - every ``top_*`` case from start seeds 1 to 24 (``TOP_SEEDS``), which
        redraw the start state and every random draw of the case, such as
        memory and output timing where the case draws them. Outside CI.
-       Seeds 1 to 9 were run in full, about 2,030 CPU seconds a seed, before
-       the streams of the post-engine chain were registered, and have not
-       been run since. Every case passed then except
-       ``top_blank_min_64x32``, which failed on every seed for its known
-       reason
+       Seeds 1 to 5 were run in full on the release tree, about 1,600 CPU
+       seconds a seed, and seeds 6 to 24 were not run, because of run time.
+       Every case passed on each of them except ``top_blank_min_64x32``,
+       which failed on every seed for its known reason
    * - ``test-mask-model``
      - the mask model's morphology and class rule against SciPy on 56 random
        inputs of seven sizes, its shadow classes against the NumPy reference
@@ -878,7 +877,8 @@ Measurements beside the targets
 The figures below have no target, or come from cases that run below the
 blanking table on purpose. Figures measured against targets are given in
 `Eggplant-BGS`, Results. Every run below that drops beats is bit exact given
-the dropped beats, and every ended frame is done within the recovery time.
+the dropped beats, and every ended frame is done within the recovery time,
+except in ``blank-sweep``, which compares no stream and has no tail.
 
 .. list-table::
    :header-rows: 1
@@ -898,30 +898,38 @@ the dropped beats, and every ended frame is done within the recovery time.
      - 2W + 21, W + 5 and 2W + 22
      - ``test-denoise``
    * - ``stress_const_2000_fo8`` after its overflow
-     - four good frames bit exact
+     - 7,380 beats dropped, four good frames bit exact
      - ``test-stress``
    * - ``top_blank_min_64x32``
      - 709 beats inside the block at frame 1, 61,524 at most, 7,201 dropped
      - ``test-top``
    * - ``stress_blank_min_64x32_vblank``
-     - falls behind and overflows, bit exact given the dropped beats
+     - 772 beats inside the block at frame 1, 14,745 at most, 1,791 dropped
      - ``test-stress``
    * - ``stress_blank_min_3840x32``
-     - falls behind and overflows, bit exact given the dropped beats
+     - 35,184 beats inside the block at frame 1, 207,791 at most, 41,405
+       dropped
      - ``test-stress``
    * - ``stress_blank_min_3840x32_vblank``
-     - falls behind and overflows, bit exact given the dropped beats
+     - 31,575 beats inside the block at frame 1, 86,303 at most, 51,114
+       dropped
      - ``test-stress``
    * - ``top_blank_min_3840x32``
      - 3,558 beats dropped, passes
      - ``test-top``
    * - ``stress_blank_chain_3840x32_3x3`` and ``_5x5`` at 6 and 7 lines
-     - 27,299 and 42,659 beats inside the block at every output start of
-       frame
+     - 27,305 to 27,320 and 42,665 to 42,680 beats inside the block at an
+       output start of frame
      - ``test-stress``
-   * - one line below the least level blanking
-     - falls behind by about a line per frame, overflow within four frames
-       at 1920 and 3840 pixels
+   * - least vertical blanking at which the input stays level, no
+       horizontal blanking, either square
+     - 2 lines at 640, 1920 and 3840 pixels. At 64 pixels level down to 8
+       (3x3) and 9 (5x5) lines, the lowest tried
+     - ``blank-sweep``
+   * - one line of vertical blanking, no horizontal blanking
+     - falls behind by about a line per frame at 640 and 1920 pixels and by
+       3 (3x3) and 5 (5x5) lines per frame at 3840, with overflow within
+       four frames at 1920 and 3840 pixels
      - ``blank-sweep``
    * - first output beat of a bypass frame after a model frame cut around
        line 20, 1920x32 (``top_bypass_after_cut_1920_*``)
@@ -931,9 +939,8 @@ the dropped beats, and every ended frame is done within the recovery time.
 
 The blanking table of the specification is a bound taken from the units'
 figures, not a measured least value. ``blank-sweep`` runs without the stream
-comparison and tries at most six lines below the table, so at 64 pixels it
-reached only 8 lines (3x3) and 9 lines (5x5), at which the input stays level,
-and the least blanking there is not known.
+comparison and tries at most six lines below the table, so the least blanking
+at 64 pixels is not known.
 
 Protocol model
 --------------
@@ -1115,12 +1122,9 @@ which is cut in line 0, because that frame would otherwise end within the 300
 clocks between FRAME_DONE of frame 8 and the read of its GAIN.
 
 ``make test-stress``, ``make accuracy``, ``make blank-sweep`` and ``make
-top-seeds`` run outside CI. ``accuracy`` and ``blank-sweep`` last ran before
-the streams between units were registered, and ``test-stress`` after that but
-before the line map bit followed the pixel into the engine's skid and the
-output stage took bypass pixels through its input skid. Neither of those two
-changes adds a clock to the path of a pixel, and the registered streams change
-no pixel value (every top-level case is bit exact against the model), but
-the runs were not repeated. ``test-stress`` then passed every case except the
-three ``stress_blank_min_*`` cases of ``dv/top/KNOWN_FAILING``, with 1.000
-beats per ready clock on every output line.
+top-seeds`` run outside CI, and each ran on the release tree.
+``test-stress`` passed every case except the three ``stress_blank_min_*``
+cases of ``dv/top/KNOWN_FAILING``, which failed their backlog check alone,
+with 1.000 beats per ready clock on every output line. ``top-seeds`` ran
+start seeds 1 to 5 of its 24, and seeds 6 to 24 were not run, because of run
+time.
