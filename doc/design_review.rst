@@ -265,7 +265,7 @@ it.
      - The checker skips the first edge of a run. The design holds PREADY
        low in reset.
      - ``make test-top``: ``top_random_init_seed9``; ``make top-seeds``
-       (outside CI, seeds 1 to 9 on this RTL)
+       (outside CI, seeds 1 to 5)
    * - N12
      - Static scene, 6 LSB noise, alpha 1/32. About 2% of background pixels
        match a spurious component of low weight in slot 1 or 2, keep their
