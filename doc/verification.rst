@@ -90,8 +90,8 @@ Testbenches
        reset, latency and backpressure, and the directed cases of Model
        memory traffic, Ordering rules. The write error pulse must come in
        exactly the clock after each error response, and every closure must
-       find one pulse for every error response before it. ``rule12_stale_cut`` runs 64x8
-       frames: one complete, one cut at record 100, a bypass frame, one cut
+       find one pulse for every error response before it.
+       ``rule12_stale_cut`` runs 64x8 frames: one complete, one cut at record 100, a bypass frame, one cut
        at record 250 after all of its reads were issued (40 clocks late), and
        two complete
    * - ``test-engine``
@@ -380,7 +380,6 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
        top-level checker asserts that at every FRAME_DONE each write error
        of every frame that the writeback has closed has reached the register
        file
-       that assertion in this case, and one with four clocks passes
    * - ``top_seq_alias_128``, ``top_seq_alias_255``, ``top_seq_alias_511``
      - a bypass run of 128, 255 or 511 frames, then a cut model frame with
        writes answered 600 to 800 clocks late, which the next model frame
@@ -840,8 +839,8 @@ in ``top_bypass_cut_stall``, ``top_bypass_after_cut`` and a copy of
 ``top_bypass`` with write responses 3,000 to 4,000 clocks late, but M71 passes
 every top-level case. The controller also waits for FRAME_DONE of every
 earlier frame, and a unit ends a frame only once it is empty, so both units
-are then idle and the fault's OR gives the design's AND. The specification does not require that
-order, so the join stays, and the row is waived because the argument is not
+are then idle and the fault's OR gives the design's AND. The specification
+does not require that order, so the join stays, and the row is waived because the argument is not
 proved.
 
 M38 plants the same fault on the same line as M01, because the draw does not
@@ -852,8 +851,8 @@ engine and the tracker were restaged, and M47 (morphology), M78, M79, M81
 buffers. They stay in the table. The lines of M61, M62 (mask fork) and M87
 (shadow classifier) moved with the skid buffers to places where their text
 occurs twice in the file, so their rows give the new line numbers. No rows
-have been drawn on the skid buffers themselves. M52 to M54 are caught by the statistics testbench's cycle watchdog,
-after it has already reported mismatches. M69 is caught only by
+have been drawn on the skid buffers themselves. M52 to M54 are caught by the
+statistics testbench's cycle watchdog, after it has already reported mismatches. M69 is caught only by
 ``test-stats-gate``. No top-level case can catch it, because at the top the
 blender takes a frame's first result before the statistics unit takes the
 frame's first beat. The statistics unit waits for the morphology's 2k - 2
@@ -1026,8 +1025,8 @@ fault, the longest first and with totals. A recipe is counted under the first
 target in that order that needs it, and a figure that the run did not write
 is printed as missing.
 
-The run is budgeted at 7,500 CPU seconds, which no check enforces. The planted-fault runner runs
-every row's target on the unchanged design once, in one copy of the tree,
+The run is budgeted at 7,500 CPU seconds, which no check enforces. The
+planted-fault runner runs every row's target on the unchanged design once, in one copy of the tree,
 beside the rows. The equivalence proofs of the planted faults box the units
 and submodules that their fault does not reach, and give wide registers to
 the word-level solver (M27's ``snap_q``, M42's ``cfg_shadow_d``), and the
@@ -1106,8 +1105,8 @@ the clock in which a map change of its line reaches the skid's map bits, that
 is with ``fc_eng_map_valid`` for the line kept beside the head's bit or with
 ``fc_eng_map_invalidate``, and that the line kept beside the head's bit is the
 head's own. ``test-engine`` drives no map change, so the first assertion is
-exercised only in ``test-top``. The top-level checker compares the map bit of every issued pixel with the map
-itself.
+exercised only in ``test-top``. The top-level checker compares the map bit
+of every issued pixel with the map itself.
 
 The fixed-point engine model and the double-precision model were written from
 the same reading of the specification, so a misreading shared by both shows
