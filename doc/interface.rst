@@ -70,6 +70,32 @@ APB4 specification.
      - 1
      - end of line, on the last pixel of each line
 
+.. list-table:: Short exposure input (AXI4-Stream subordinate)
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_axis_short_tvalid``
+     - in
+     - 1
+     - beat valid
+   * - ``s_axis_short_tready``
+     - out
+     - 1
+     - high whenever the block is out of reset
+   * - ``s_axis_short_tdata``, ``s_axis_short_tuser``, ``s_axis_short_tlast``
+     - in
+     - 24, 1, 1
+     - as on ``s_axis_video``
+
+``s_axis_video`` carries the long exposure, or the only stream with HDR off,
+and ``s_axis_short`` the short exposure of a staggered-HDR sensor (see
+`Staggered HDR merge`_). A system without HDR ties
+``s_axis_short_tvalid`` low.
+
 .. list-table:: Video output (AXI4-Stream manager)
    :header-rows: 1
    :widths: 24 8 8 60
@@ -257,6 +283,9 @@ Parameters
    * - ``FETCH_OUTSTANDING``
      - 8
      - model read bursts in flight
+   * - ``HDR_LINES``
+     - 16
+     - long line slots of the HDR merge, so a stagger of up to 15 lines
 
 Reset
 -----
@@ -264,8 +293,8 @@ Reset
 ``rst_n`` resets the whole block. Its assertion takes effect at once and its
 release reaches the logic two clock edges later. While reset is asserted, and
 until its release has reached the logic, no port accepts a transfer:
-``s_axis_video_tready``, ``apb_pready`` and every AXI valid and ready output
-are low. Reset drops every frame in flight,
+``s_axis_video_tready``, ``s_axis_short_tready``, ``apb_pready`` and every
+AXI valid and ready output are low. Reset drops every frame in flight,
 clears the register file to its reset values, sets every bit of the line
 initialization map, and returns every DMA to idle. Transactions that were
 outstanding on the AXI ports when reset was asserted are abandoned, so the
@@ -274,6 +303,8 @@ reset initializes every record it touches. An access on any port in the first
 cycle after the release is handled normally.
 
 .. include:: interface/video.rst
+
+.. include:: interface/hdr.rst
 
 .. include:: interface/processing.rst
 
@@ -301,6 +332,15 @@ Each rule is stated in the section of its resource. This table collects them.
      - Outcome
    * - APB write in the cycle of a commit
      - `Registers`_, commit and ordering
+   * - APB write between the HDR commit and the frame controller's commit
+       of one frame
+     - `Staggered HDR merge`_, merge settings
+   * - long start of frame in the clock of a short start of frame
+     - `Staggered HDR merge`_, frames and modes
+   * - long line claiming a slot while its short line is read
+     - `Staggered HDR merge`_, line store
+   * - passed-through long frame against an open merged frame
+     - `Staggered HDR merge`_, frames and modes
    * - W1C clear in the cycle its cause sets
      - `Registers`_, commit and ordering
    * - counter read as it increments

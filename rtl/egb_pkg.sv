@@ -265,8 +265,45 @@ package egb_pkg;
     logic                   error;
   } egb_line_done_t;
 
+  // hdr merge
+  localparam int unsigned HDR_LINES = 16;
+  localparam int unsigned HDR_DELAY = 24;
+  localparam int unsigned HDR_RATIO_W = 13;
+  localparam int unsigned HDR_RATIO_FRAC = 8;
+  localparam logic [HDR_RATIO_W-1:0] HDR_RATIO_MIN = 13'h0100;
+  localparam logic [HDR_RATIO_W-1:0] HDR_RATIO_MAX = 13'h1000;
+  localparam int unsigned HDR_SLOPE_W = 16;
+  localparam int unsigned HDR_GHOST_W = 14;
+  localparam int unsigned HDR_WEIGHT_W = 13;
+  localparam logic [HDR_WEIGHT_W-1:0] HDR_WEIGHT_ONE = 13'd4096;
+  localparam int unsigned HDR_LUMA_W = 16;
+  localparam int unsigned HDR_CHROMA_W = 16;
+  localparam int unsigned HDR_KNOTS = 65;
+  localparam int unsigned HDR_KNOT_W = 24;
+
+  // merge settings, committed at each long start of frame
+  typedef struct packed {
+    logic                                 enable;
+    logic [HDR_RATIO_W-1:0]               ratio;
+    logic [PIX_W-1:0]                     knee;
+    logic [HDR_SLOPE_W-1:0]               slope;
+    logic [HDR_GHOST_W-1:0]               ghost;
+    logic [HDR_KNOTS-1:0][HDR_KNOT_W-1:0] curve;
+  } egb_hdr_cfg_t;
+
+  // merge event pulses
+  typedef struct packed {
+    logic off_drop;
+    logic short_drop;
+    logic unmerged;
+    logic long_error;
+    logic miss;
+    logic start;
+  } egb_hdr_events_t;
+
   // event pulses to the register file
   typedef struct packed {
+    egb_hdr_events_t hdr;
     logic mask_error;
     logic write_error;
     logic read_error;
@@ -291,7 +328,13 @@ package egb_pkg;
     EV_CUT_FRAME   = 4'd6,
     EV_READ_ERROR  = 4'd7,
     EV_WRITE_ERROR = 4'd8,
-    EV_MASK_ERROR  = 4'd9
+    EV_MASK_ERROR  = 4'd9,
+    EV_HDR_START   = 4'd10,
+    EV_HDR_MISS    = 4'd11,
+    EV_HDR_LONG_ERROR = 4'd12,
+    EV_HDR_UNMERGED = 4'd13,
+    EV_HDR_SHORT_DROP = 4'd14,
+    EV_HDR_OFF_DROP = 4'd15
   } egb_event_e;
 
   // mask values

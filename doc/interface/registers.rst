@@ -75,7 +75,7 @@ Control and status
      - MINOR
      - 15:0
      - RO
-     - 0x0000
+     - 0x0001
      - n/a
      - minor version
    * - 0x008
@@ -114,7 +114,7 @@ Control and status
    * - 0x010
      - IRQ_STATUS
      - STATUS
-     - 9:0
+     - 15:0
      - W1C
      - 0
      - immediate
@@ -122,7 +122,7 @@ Control and status
    * - 0x014
      - IRQ_ENABLE
      - ENABLE
-     - 9:0
+     - 15:0
      - RW
      - 0
      - immediate
@@ -144,6 +144,14 @@ Control and status
      - immediate
      - frames done since reset, one per FRAME_DONE event, wraps from
        0xFFFFFFFF to 0
+   * - 0x020
+     - HDR_FRAME_COUNT
+     - COUNT
+     - 31:0
+     - RO
+     - 0
+     - immediate
+     - HDR commits taken (not held), wraps from 0xFFFFFFFF to 0
 
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is
 a registered output: it follows the two registers one cycle later.
@@ -197,6 +205,32 @@ a registered output: it follows the two registers one cycle later.
      - MASK_ERROR
      - MASK_ERROR_COUNT
      - a mask or tile write response returned SLVERR or DECERR
+   * - 10
+     - HDR_START
+     - none
+     - a long start of frame was taken and the merge settings committed,
+       whether or not HOLD was set
+   * - 11
+     - HDR_MISS
+     - HDR_MISS_COUNT
+     - a short line of a merged frame had a pixel without a long pixel
+   * - 12
+     - HDR_LONG_ERROR
+     - HDR_LONG_ERROR_COUNT
+     - a long line of a stored frame had another length than the frame's
+       first, or the first ran past ``MAX_WIDTH``
+   * - 13
+     - HDR_UNMERGED
+     - HDR_UNMERGED_COUNT
+     - a long line claimed a slot whose line was never matched
+   * - 14
+     - HDR_SHORT_DROP
+     - HDR_SHORT_DROP_COUNT
+     - a short frame was dropped, or ended by a long frame
+   * - 15
+     - HDR_OFF_DROP
+     - HDR_OFF_DROP_COUNT
+     - the first long frame after HDR was turned off was dropped
 
 The bit positions are those of ``egb_events_t`` (``EV_*`` in ``egb_pkg``).
 Each event pulse sets its status bit and adds one to its counter. How often a
@@ -530,6 +564,12 @@ down to a multiple of Step.
      -
      -
      - 2, up
+   * - HDR_RATIO
+     - RATIO
+     - commit
+     - 0x100
+     - 0x1000
+     - 1
 
 A comparison in a bound counts as 1 when it holds and 0 otherwise. A Step
 marked "up" rounds up instead: X1 is raised to the next value with bit 0 set
@@ -556,6 +596,8 @@ The limits have these effects:
 * The STRIDE field counts 16-byte units, so the stride is raised to
   16 * ceil(WIDTH / 64) bytes, the length of a mask line of two bits per
   pixel in 16-byte beats. Mask lines then never overlap.
+* HDR_RATIO is limited to 1.0 .. 16.0 by the HDR commit, which applies it
+  like the frame controller's commit applies the other rows.
 * Model records hold the chroma and the sample count of a pixel pair, so a
   record is initialized for both pixels or neither. The commit therefore
   clears bit 0 of every zone's X0 and sets bit 0 of its X1, and a zone holds
@@ -756,6 +798,36 @@ Any write to a counter clears it.
      - WC
      - 0
      - MASK_ERROR events
+   * - 0x0E0
+     - HDR_MISS_COUNT
+     - 15:0
+     - WC
+     - 0
+     - HDR_MISS events
+   * - 0x0E4
+     - HDR_LONG_ERROR_COUNT
+     - 15:0
+     - WC
+     - 0
+     - HDR_LONG_ERROR events
+   * - 0x0E8
+     - HDR_UNMERGED_COUNT
+     - 15:0
+     - WC
+     - 0
+     - HDR_UNMERGED events
+   * - 0x0EC
+     - HDR_SHORT_DROP_COUNT
+     - 15:0
+     - WC
+     - 0
+     - HDR_SHORT_DROP events
+   * - 0x0F0
+     - HDR_OFF_DROP_COUNT
+     - 15:0
+     - WC
+     - 0
+     - HDR_OFF_DROP events
 
 Zones
 ~~~~~
@@ -880,6 +952,219 @@ is raised. Reset clears both banks and ZONE_FRAME.
      - complete model frames counted since reset, the last of them in the
        readable bank
 
+HDR merge
+~~~~~~~~~
+
+These registers are shadowed and commit at each long start of frame, under
+CTRL.HOLD (Commit column "HDR"), as described under Staggered HDR merge,
+Merge settings. Reads return the shadow copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 12 7 7 11 11 28
+
+   * - Offset
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Commit
+     - Description
+   * - 0x300
+     - HDR_CTRL
+     - ENABLE
+     - 0
+     - RW
+     - 0
+     - HDR
+     - store and merge the long frames that start with it set
+       (``hdr.enable``)
+   * - 0x304
+     - HDR_RATIO
+     - RATIO
+     - 12:0
+     - RW
+     - 0x1000
+     - HDR
+     - exposure ratio R of long to short, unsigned Q5.8, 16.0 after reset
+       (``hdr.ratio``)
+   * - 0x308
+     - HDR_BLEND
+     - KNEE
+     - 9:0
+     - RW
+     - 0x300
+     - HDR
+     - long luma at which the blend toward the short exposure starts, 768
+       after reset (``hdr.knee``)
+   * -
+     -
+     - SLOPE
+     - 31:16
+     - RW
+     - 0x0040
+     - HDR
+     - reciprocal of the blend width in long luma codes, unsigned Q4.12,
+       1/64 after reset (``hdr.slope``)
+   * - 0x30C
+     - HDR_GHOST
+     - THRESH
+     - 13:0
+     - RW
+     - 0x0100
+     - HDR
+     - ghost threshold on ``|Yl - Ys * R|`` in long luma codes, 256 after
+       reset (``hdr.ghost``)
+   * - 0x400 + 4 * k
+     - HDR_CURVE
+     - GAIN
+     - 23:0
+     - RW
+     - see below
+     - HDR
+     - knot k of the tone curve's gain, k from 0 to 64, unsigned Q8.16
+       (``hdr.curve[k]``)
+
+The reset values of the knots are the power law of Staggered HDR merge, Merge arithmetic:
+
+.. list-table:: Reset values of HDR_CURVE
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Knot
+     - Reset
+   * - 0
+     - 0x0FFC00
+   * - 1
+     - 0x0E4BFF
+   * - 2
+     - 0x0D0D1B
+   * - 3
+     - 0x0C1543
+   * - 4
+     - 0x0B4D7B
+   * - 5
+     - 0x0A1C02
+   * - 6
+     - 0x093A84
+   * - 7
+     - 0x088B44
+   * - 8
+     - 0x07FE00
+   * - 9
+     - 0x0725FF
+   * - 10
+     - 0x06868D
+   * - 11
+     - 0x060AA1
+   * - 12
+     - 0x05A6BE
+   * - 13
+     - 0x050E01
+   * - 14
+     - 0x049D42
+   * - 15
+     - 0x0445A2
+   * - 16
+     - 0x03FF00
+   * - 17
+     - 0x039300
+   * - 18
+     - 0x034347
+   * - 19
+     - 0x030551
+   * - 20
+     - 0x02D35F
+   * - 21
+     - 0x028701
+   * - 22
+     - 0x024EA1
+   * - 23
+     - 0x0222D1
+   * - 24
+     - 0x01FF80
+   * - 25
+     - 0x01C980
+   * - 26
+     - 0x01A1A3
+   * - 27
+     - 0x0182A8
+   * - 28
+     - 0x0169AF
+   * - 29
+     - 0x014380
+   * - 30
+     - 0x012751
+   * - 31
+     - 0x011169
+   * - 32
+     - 0x00FFC0
+   * - 33
+     - 0x00E4C0
+   * - 34
+     - 0x00D0D2
+   * - 35
+     - 0x00C154
+   * - 36
+     - 0x00B4D8
+   * - 37
+     - 0x00A1C0
+   * - 38
+     - 0x0093A8
+   * - 39
+     - 0x0088B4
+   * - 40
+     - 0x007FE0
+   * - 41
+     - 0x007260
+   * - 42
+     - 0x006869
+   * - 43
+     - 0x0060AA
+   * - 44
+     - 0x005A6C
+   * - 45
+     - 0x0050E0
+   * - 46
+     - 0x0049D4
+   * - 47
+     - 0x00445A
+   * - 48
+     - 0x003FF0
+   * - 49
+     - 0x003930
+   * - 50
+     - 0x003434
+   * - 51
+     - 0x003055
+   * - 52
+     - 0x002D36
+   * - 53
+     - 0x002870
+   * - 54
+     - 0x0024EA
+   * - 55
+     - 0x00222D
+   * - 56
+     - 0x001FF8
+   * - 57
+     - 0x001C98
+   * - 58
+     - 0x001A1A
+   * - 59
+     - 0x00182B
+   * - 60
+     - 0x00169B
+   * - 61
+     - 0x001438
+   * - 62
+     - 0x001275
+   * - 63
+     - 0x001117
+   * - 64
+     - 0x000FFC
+
 Bus timing
 ~~~~~~~~~~
 
@@ -905,6 +1190,10 @@ Commit and ordering
 
 The frame controller commits when it takes a start of frame from its input
 FIFO, by a one-cycle commit pulse to the register file (``fc_regs_commit``).
+The HDR merge registers commit instead at each long start of frame (Staggered
+HDR merge, Merge settings). What follows holds for both commits, each with
+its own registers, and FRAME_COUNT and FRAME_START belong to the frame
+controller's commit, HDR_FRAME_COUNT and HDR_START to the HDR commit.
 After reset the active copy holds the reset values of the tables. The commit
 copies every shadowed field into the active copy in the cycle after
 the pulse, unless CTRL.HOLD is set in the cycle of the pulse. A held commit
@@ -926,7 +1215,8 @@ The rules for requests that meet in the same cycle are the following:
   HOLD in that cycle does not change whether that commit is held.
 * A W1C write whose second access cycle is the cycle in which an event sets
   the same status bit leaves the bit set.
-* A counter read (FRAME_COUNT, DONE_COUNT or an error counter) whose first
+* A counter read (FRAME_COUNT, DONE_COUNT,
+  HDR_FRAME_COUNT or an error counter) whose first
   access cycle is the cycle in which the counter increments returns the value
   before the increment.
 * A counter write whose second access cycle is the cycle in which the

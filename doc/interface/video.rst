@@ -1,9 +1,11 @@
 Video streams and frames
 ------------------------
 
-The frame controller writes every input beat into a 4,096-pixel FIFO, reads
-the FIFO in order, and builds frames of exactly the active width times the
-active height, padding included. Each pixel goes to the engine, whose results
+The frame controller writes every beat of its input stream into a
+4,096-pixel FIFO, reads the FIFO in order, and builds frames of exactly the
+active width times the active height, padding included. Its input stream is
+the output of the HDR merge, which with HDR off is ``s_axis_video`` as it
+came, delayed by the merge (`Staggered HDR merge`_). Each pixel goes to the engine, whose results
 the denoise blender turns into the output video, or in full bypass straight
 to the output stage. Either sends one output beat per pixel in the same
 order. The width ``W`` and height ``H`` of a frame are ``cfg.width``
@@ -255,7 +257,9 @@ bypass frame. The snapshot fields other than ``cfg`` are these:
      - set for a model frame that is the first model frame after reset,
        follows a bypass frame, has ``cfg.model_reset`` set, or differs from
        the snapshot of the last model frame in ``cfg.width``, ``cfg.height``,
-       ``cfg.model_base`` or ``cfg.color``. Clear for a bypass frame.
+       ``cfg.model_base`` or ``cfg.color``, or in the HDR merge's mark
+       (merged or passed through, see `Staggered HDR merge`_). Clear for a
+       bypass frame.
    * - ``geom_change``
      - set for a model frame that is the first model frame after reset,
        follows a bypass frame, or differs from the snapshot of the last model
