@@ -1,5 +1,6 @@
 module egb_regs
   import egb_pkg::*;
+  import egb_hdr_curve_pkg::*;
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -16,6 +17,8 @@ module egb_regs
     output logic                                 irq,
     input  logic                                 fc_regs_commit,
     output egb_cfg_t                             regs_cfg,
+    output egb_hdr_cfg_t                         regs_hdr_cfg,
+    output logic                                 regs_hold,
     input  egb_events_t                          regs_events,
     input  logic        [      GAIN_W-1:0]       trk_regs_gain,
     input  logic                                 stats_regs_zone_valid,
@@ -25,7 +28,9 @@ module egb_regs
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned ERROR_COUNTERS = 8;
+  localparam int unsigned FC_COUNTERS = 8;
+  localparam int unsigned HDR_COUNTERS = 5;
+  localparam int unsigned ERROR_COUNTERS = FC_COUNTERS + HDR_COUNTERS;
   localparam int unsigned ERROR_COUNT_W = 16;
   localparam int unsigned FRAME_COUNT_W = 32;
 
@@ -38,6 +43,7 @@ module egb_regs
   localparam logic [WORD_W-1:0] ADDR_IRQ_ENABLE = WORD_W'(12'h014 >> 2);
   localparam logic [WORD_W-1:0] ADDR_GAIN = WORD_W'(12'h018 >> 2);
   localparam logic [WORD_W-1:0] ADDR_DONE_COUNT = WORD_W'(12'h01C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_FRAME_COUNT = WORD_W'(12'h020 >> 2);
   localparam logic [WORD_W-1:0] ADDR_FRAME_SIZE = WORD_W'(12'h040 >> 2);
   localparam logic [WORD_W-1:0] ADDR_MODE = WORD_W'(12'h044 >> 2);
   localparam logic [WORD_W-1:0] ADDR_LEARN = WORD_W'(12'h048 >> 2);
@@ -62,9 +68,16 @@ module egb_regs
   localparam logic [WORD_W-1:0] ADDR_TILE_BASE1_LO = WORD_W'(12'h0A8 >> 2);
   localparam logic [WORD_W-1:0] ADDR_TILE_BASE1_HI = WORD_W'(12'h0AC >> 2);
   localparam logic [WORD_W-1:0] ADDR_ERROR_COUNT = WORD_W'(12'h0C0 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_COUNT = WORD_W'(12'h0E0 >> 2);
   localparam logic [WORD_W-1:0] ADDR_ZONE = WORD_W'(12'h100 >> 2);
   localparam logic [WORD_W-1:0] ADDR_ZONE_COUNT = WORD_W'(12'h200 >> 2);
   localparam logic [WORD_W-1:0] ADDR_ZONE_FRAME = WORD_W'(12'h240 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_CTRL = WORD_W'(12'h300 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_RATIO = WORD_W'(12'h304 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_BLEND = WORD_W'(12'h308 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_GHOST = WORD_W'(12'h30C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_CURVE = WORD_W'(12'h400 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_HDR_CURVE_LAST = ADDR_HDR_CURVE + WORD_W'(HDR_KNOTS - 1);
 
   // zone register within a zone's four words
   localparam logic [1:0] ZONE_REG_X = 2'd0;
@@ -72,7 +85,7 @@ module egb_regs
   localparam logic [1:0] ZONE_REG_CTRL = 2'd2;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4547_4253;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam logic [COORD_W-1:0] WIDTH_MIN = COORD_W'(MIN_WIDTH);
   localparam logic [COORD_W-1:0] WIDTH_MAX = COORD_W'(MAX_WIDTH);
@@ -114,6 +127,19 @@ module egb_regs
 
   localparam egb_cfg_t CFG_RESET = reset_config();
 
+  function automatic egb_hdr_cfg_t reset_hdr_config();
+    egb_hdr_cfg_t cfg;
+    cfg        = '0;
+    cfg.ratio  = 13'h1000;
+    cfg.knee   = 10'h300;
+    cfg.slope  = 16'h0040;
+    cfg.ghost  = 14'h0100;
+    cfg.curve  = HDR_CURVE_RESET;
+    return cfg;
+  endfunction
+
+  localparam egb_hdr_cfg_t HDR_CFG_RESET = reset_hdr_config();
+
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_DECODE,
@@ -146,6 +172,11 @@ module egb_regs
   logic commit_take;
   logic [FRAME_COUNT_W-1:0] frame_count_q;
   logic [FRAME_COUNT_W-1:0] done_count_q;
+  logic [FRAME_COUNT_W-1:0] hdr_frame_count_q;
+  egb_hdr_cfg_t hdr_shadow_q;
+  egb_hdr_cfg_t hdr_shadow_d;
+  egb_hdr_cfg_t hdr_limited;
+  logic hdr_write;
   logic [EVENTS_W-1:0] irq_status_q;
   logic [EVENTS_W-1:0] irq_status_d;
   logic [EVENTS_W-1:0] irq_enable_q;
@@ -164,6 +195,9 @@ module egb_regs
   logic request_in_zone_counts;
   logic [2:0] request_counter;
   logic request_in_counters;
+  logic request_in_hdr_counters;
+  logic [$clog2(HDR_KNOTS)-1:0] request_knot;
+  logic request_in_curve;
 
   assign event_pulse = regs_events;
 
@@ -175,6 +209,11 @@ module egb_regs
   assign request_in_zone_counts = (request_addr_q[WORD_W-1:4] == ADDR_ZONE_COUNT[WORD_W-1:4]);
   assign request_counter = request_addr_q[2:0];
   assign request_in_counters = (request_addr_q[WORD_W-1:3] == ADDR_ERROR_COUNT[WORD_W-1:3]);
+  assign request_in_hdr_counters = (request_addr_q[WORD_W-1:3] == ADDR_HDR_COUNT[WORD_W-1:3])
+      && (request_counter < 3'(HDR_COUNTERS));
+  assign request_knot = ($clog2(HDR_KNOTS))'(request_addr_q - ADDR_HDR_CURVE);
+  assign request_in_curve = (request_addr_q >= ADDR_HDR_CURVE)
+      && (request_addr_q <= ADDR_HDR_CURVE_LAST);
 
   // apb sequencing
   always_comb begin
@@ -247,6 +286,7 @@ module egb_regs
       ADDR_IRQ_ENABLE: read_word[EVENTS_W-1:0] = irq_enable_q;
       ADDR_GAIN: read_word[GAIN_W-1:0] = trk_regs_gain;
       ADDR_DONE_COUNT: read_word = done_count_q;
+      ADDR_HDR_FRAME_COUNT: read_word = hdr_frame_count_q;
       ADDR_FRAME_SIZE: begin
         read_word[11:0]  = cfg_shadow_q.width;
         read_word[27:16] = cfg_shadow_q.height;
@@ -296,9 +336,20 @@ module egb_regs
       ADDR_TILE_BASE1_LO: read_word[31:4] = cfg_shadow_q.tile_base1[31:4];
       ADDR_TILE_BASE1_HI: read_word[7:0] = cfg_shadow_q.tile_base1[39:32];
       ADDR_ZONE_FRAME: read_word = zone_frame_q;
+      ADDR_HDR_CTRL: read_word[0] = hdr_shadow_q.enable;
+      ADDR_HDR_RATIO: read_word[HDR_RATIO_W-1:0] = hdr_shadow_q.ratio;
+      ADDR_HDR_BLEND: begin
+        read_word[PIX_W-1:0] = hdr_shadow_q.knee;
+        read_word[31:16] = hdr_shadow_q.slope;
+      end
+      ADDR_HDR_GHOST: read_word[HDR_GHOST_W-1:0] = hdr_shadow_q.ghost;
       default: begin
         if (request_in_counters) begin
           read_word[ERROR_COUNT_W-1:0] = error_count_q[request_counter];
+        end else if (request_in_hdr_counters) begin
+          read_word[ERROR_COUNT_W-1:0] = error_count_q[4'(FC_COUNTERS)+4'(request_counter)];
+        end else if (request_in_curve) begin
+          read_word[HDR_KNOT_W-1:0] = hdr_shadow_q.curve[request_knot];
         end else if (request_in_zone_counts) begin
           read_word = zone_count_q[request_count_zone];
         end else if (request_in_zones && (request_zone_reg == ZONE_REG_X)) begin
@@ -479,6 +530,50 @@ module egb_regs
     end
   end
 
+  assign regs_hold = ctrl_hold_q;
+
+  // hdr merge settings, shadow copy only
+  assign hdr_write = write_fire && ((request_addr_q[WORD_W-1:2] == ADDR_HDR_CTRL[WORD_W-1:2])
+      || request_in_curve);
+
+  always_comb begin
+    hdr_shadow_d = hdr_shadow_q;
+    unique case (request_addr_q)
+      ADDR_HDR_CTRL:  hdr_shadow_d.enable = write_word[0];
+      ADDR_HDR_RATIO: hdr_shadow_d.ratio = write_word[HDR_RATIO_W-1:0];
+      ADDR_HDR_BLEND: begin
+        hdr_shadow_d.knee  = write_word[PIX_W-1:0];
+        hdr_shadow_d.slope = write_word[31:16];
+      end
+      ADDR_HDR_GHOST: hdr_shadow_d.ghost = write_word[HDR_GHOST_W-1:0];
+      default: begin
+        if (request_in_curve) begin
+          hdr_shadow_d.curve[request_knot] = write_word[HDR_KNOT_W-1:0];
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_shadow_q <= HDR_CFG_RESET;
+    end else if (hdr_write) begin
+      hdr_shadow_q <= hdr_shadow_d;
+    end
+  end
+
+  // the ratio limit of the hdr commit, which the merge takes at each long start of frame
+  always_comb begin
+    hdr_limited = hdr_shadow_q;
+    if (hdr_shadow_q.ratio < HDR_RATIO_MIN) begin
+      hdr_limited.ratio = HDR_RATIO_MIN;
+    end else if (hdr_shadow_q.ratio > HDR_RATIO_MAX) begin
+      hdr_limited.ratio = HDR_RATIO_MAX;
+    end
+  end
+
+  assign regs_hdr_cfg = hdr_limited;
+
   // field limits applied by the commit
   localparam int unsigned STRIDE_W = 12;
   localparam int unsigned MASK_BEAT_PIXELS_W = 6;
@@ -566,6 +661,14 @@ module egb_regs
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_frame_count_q <= '0;
+    end else if (regs_events.hdr.start && !ctrl_hold_q) begin
+      hdr_frame_count_q <= hdr_frame_count_q + 1'b1;
+    end
+  end
+
   // frames done, one per pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,9 +715,15 @@ module egb_regs
 
   // error counters, saturating
   for (genvar counter = 0; counter < ERROR_COUNTERS; counter++) begin : g_error_count
-    assign error_increment[counter] = event_pulse[int'(EV_OVERFLOW)+counter];
-    assign error_clear[counter] = write_fire && request_in_counters
-        && (request_counter == 3'(counter));
+    if (counter < FC_COUNTERS) begin : g_fc
+      assign error_increment[counter] = event_pulse[int'(EV_OVERFLOW)+counter];
+      assign error_clear[counter] = write_fire && request_in_counters
+          && (request_counter == 3'(counter));
+    end else begin : g_hdr
+      assign error_increment[counter] = event_pulse[int'(EV_HDR_MISS)+counter-FC_COUNTERS];
+      assign error_clear[counter] = write_fire && request_in_hdr_counters
+          && (request_counter == 3'(counter - FC_COUNTERS));
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -1,1 +1,2 @@
+rtl/egb_hdr_curve_pkg.sv
 rtl/egb_regs.sv

@@ -17,7 +17,8 @@ module regs_fv
     input logic [              31:0]     stats_regs_zone_frame
 );
 
-  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned COUNTERS = 13;
+  localparam int unsigned FC_COUNTERS = 8;
   localparam int unsigned COUNT_W = 16;
   localparam logic [APB_ADDR_W-3:0] WORD_IRQ_STATUS = 10'(12'h010 >> 2);
   localparam logic [APB_ADDR_W-3:0] WORD_IRQ_ENABLE = 10'(12'h014 >> 2);
@@ -29,6 +30,8 @@ module regs_fv
   logic apb_pslverr;
   logic irq;
   egb_cfg_t regs_cfg;
+  egb_hdr_cfg_t regs_hdr_cfg;
+  logic regs_hold;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
@@ -50,6 +53,8 @@ module regs_fv
       .irq                  (irq),
       .fc_regs_commit       (fc_regs_commit),
       .regs_cfg             (regs_cfg),
+      .regs_hdr_cfg         (regs_hdr_cfg),
+      .regs_hold            (regs_hold),
       .regs_events          (regs_events),
       .trk_regs_gain        (trk_regs_gain),
       .stats_regs_zone_valid(stats_regs_zone_valid),
@@ -103,6 +108,12 @@ module regs_fv
     end
   end
 
+  // event of each counter, the counters at 0x0C0 to 0x0F0 in address order
+  function automatic int unsigned counter_event(int unsigned counter);
+    return (counter < FC_COUNTERS) ? int'(EV_OVERFLOW) + counter
+        : int'(EV_HDR_MISS) + counter - FC_COUNTERS;
+  endfunction
+
   // reference registers, written in the cycle the transfer completes
   logic [APB_DATA_W-1:0] strobe_mask;
   logic [EVENTS_W-1:0] write_bits;
@@ -144,8 +155,8 @@ module regs_fv
       for (int counter = 0; counter < COUNTERS; counter++) begin
         // counted without a ceiling, then compared against the saturated value
         if (count_write[counter]) begin
-          count_ref_q[counter] <= (COUNT_W + 1)'(regs_events[int'(EV_OVERFLOW)+counter]);
-        end else if (regs_events[int'(EV_OVERFLOW)+counter] && (count_ref_q[counter] != '1)) begin
+          count_ref_q[counter] <= (COUNT_W + 1)'(regs_events[counter_event(counter)]);
+        end else if (regs_events[counter_event(counter)] && (count_ref_q[counter] != '1)) begin
           count_ref_q[counter] <= count_ref_q[counter] + 1'b1;
         end
       end
@@ -206,6 +217,6 @@ module regs_fv
 
   // unused outputs
   logic unused;
-  assign unused = ^{apb_prdata, apb_pslverr, regs_cfg};
+  assign unused = ^{apb_prdata, apb_pslverr, regs_cfg, regs_hdr_cfg, regs_hold};
 
 endmodule

@@ -21,7 +21,7 @@ regs-verilator: $(REGS_BUILD)/spec_regs.svh
 # mutant M42 must be proved equivalent, and the same line with the compare
 # turned round must fail on the limited copy alone
 REGS_PROOF := $(BUILD)/mutants-proof-regs
-REGS_PROOF_SOURCES := rtl/egb_pkg.sv rtl/egb_regs.sv
+REGS_PROOF_SOURCES := rtl/egb_pkg.sv rtl/egb_hdr_curve_pkg.sv rtl/egb_regs.sv
 
 # $(1) folder, $(2) row, then FROM and TO for a control fault
 define REGS_EQUIV_TREE

@@ -19,21 +19,32 @@ module egb_regs_chk
     input egb_events_t                          regs_events,
     input egb_cfg_t                             regs_cfg,
     input egb_cfg_t                             cfg_shadow_q,
+    input egb_hdr_cfg_t                         regs_hdr_cfg,
+    input egb_hdr_cfg_t                         hdr_shadow_q,
+    input logic                                 regs_hold,
     input logic                                 ctrl_hold_q,
     input logic                                 write_fire,
     input logic        [    EVENTS_W-1:0]       irq_status_q,
     input logic        [    EVENTS_W-1:0]       irq_enable_q,
-    input logic        [             7:0]       error_clear,
-    input logic        [             7:0]       error_increment,
-    input logic        [             7:0][15:0] error_count_q,
-    input logic        [            31:0]       done_count_q
+    input logic        [            12:0]       error_clear,
+    input logic        [            12:0]       error_increment,
+    input logic        [            12:0][15:0] error_count_q,
+    input logic        [            31:0]       done_count_q,
+    input logic        [            31:0]       hdr_frame_count_q
 );
 
-  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned COUNTERS = 13;
+  localparam int unsigned FC_COUNTERS = 8;
   localparam int unsigned ERROR_COUNT_W = 16;
   localparam logic [APB_ADDR_W-3:0] WORD_IRQ_STATUS = 10'(12'h010 >> 2);
   localparam logic [APB_ADDR_W-3:0] WORD_IRQ_ENABLE = 10'(12'h014 >> 2);
   localparam logic [APB_ADDR_W-3:0] WORD_COUNT_FIRST = 10'(12'h0C0 >> 2);
+
+  // event of each counter, the counters at 0x0C0 to 0x0F0 in address order
+  function automatic int unsigned counter_event(int unsigned counter);
+    return (counter < FC_COUNTERS) ? int'(EV_OVERFLOW) + counter
+        : int'(EV_HDR_MISS) + counter - FC_COUNTERS;
+  endfunction
 
   logic apb_setup;
   logic apb_access;
@@ -115,8 +126,8 @@ module egb_regs_chk
       clash_q <= status_write ? (written_bits & regs_events) : '0;
       for (int counter = 0; counter < COUNTERS; counter++) begin
         if (count_write[counter]) begin
-          count_ref_q[counter] <= (ERROR_COUNT_W + 1)'(regs_events[int'(EV_OVERFLOW)+counter]);
-        end else if (regs_events[int'(EV_OVERFLOW)+counter] && (count_ref_q[counter] != '1)) begin
+          count_ref_q[counter] <= (ERROR_COUNT_W + 1)'(regs_events[counter_event(counter)]);
+        end else if (regs_events[counter_event(counter)] && (count_ref_q[counter] != '1)) begin
           count_ref_q[counter] <= count_ref_q[counter] + 1'b1;
         end
       end
@@ -238,8 +249,43 @@ module egb_regs_chk
   ))))
   else $error("DONE_COUNT differs from the frame done pulses");
 
+  // hdr commits not held, each counted once and wrapping
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (hdr_frame_count_q == $past(
+      hdr_frame_count_q
+  ) + 32'($past(
+      regs_events.hdr.start && !ctrl_hold_q
+  ))))
+  else $error("HDR_FRAME_COUNT differs from the hdr commits not held");
+
+  // hdr settings: shadow copy changed only by a write, presented with the ratio limit
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      write_fire
+  ) |-> (hdr_shadow_q == $past(
+      hdr_shadow_q
+  )))
+  else $error("hdr settings changed without a write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_hdr_cfg.ratio >= HDR_RATIO_MIN) && (regs_hdr_cfg.ratio <= HDR_RATIO_MAX)
+      && ((hdr_shadow_q.ratio < HDR_RATIO_MIN) || (hdr_shadow_q.ratio > HDR_RATIO_MAX)
+      || (regs_hdr_cfg.ratio == hdr_shadow_q.ratio)))
+  else $error("hdr ratio outside its limits or changed within them");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_hdr_cfg.enable == hdr_shadow_q.enable) && (regs_hdr_cfg.knee == hdr_shadow_q.knee)
+      && (regs_hdr_cfg.slope == hdr_shadow_q.slope) && (regs_hdr_cfg.ghost == hdr_shadow_q.ghost)
+      && (regs_hdr_cfg.curve == hdr_shadow_q.curve))
+  else $error("hdr settings differ from their shadow copy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) regs_hold == ctrl_hold_q)
+  else $error("hold output differs from CTRL.HOLD");
+
   // error counters never wrap
-  for (genvar counter = 0; counter < 8; counter++) begin : g_counter
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
     assert property (@(posedge clk) disable iff (!rst_n)
         error_count_q[counter] == ((count_ref_q[counter] > (ERROR_COUNT_W + 1)'(16'hFFFF)) ?
         16'hFFFF : ERROR_COUNT_W'(count_ref_q[counter])))
@@ -290,6 +336,9 @@ bind egb_regs egb_regs_chk u_egb_regs_chk (
     .regs_events(regs_events),
     .regs_cfg(regs_cfg),
     .cfg_shadow_q(cfg_shadow_q),
+    .regs_hdr_cfg(regs_hdr_cfg),
+    .hdr_shadow_q(hdr_shadow_q),
+    .regs_hold(regs_hold),
     .ctrl_hold_q(ctrl_hold_q),
     .write_fire(write_fire),
     .irq_status_q(irq_status_q),
@@ -297,5 +346,6 @@ bind egb_regs egb_regs_chk u_egb_regs_chk (
     .error_clear(error_clear),
     .error_increment(error_increment),
     .error_count_q(error_count_q),
-    .done_count_q(done_count_q)
+    .done_count_q(done_count_q),
+    .hdr_frame_count_q(hdr_frame_count_q)
 );
