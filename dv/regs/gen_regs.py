@@ -47,15 +47,24 @@ def number(text):
     return int(text, 0)
 
 
-def offsets(text):
-    """An offset cell, either a number or base + step * n over the zones."""
+def offsets(text, indices):
+    """An offset cell, either a number or base + step * i over a register array:
+    n over the zones, any other letter over the entries of the register's own
+    reset table."""
     text = text.replace(" ", "")
-    found = re.fullmatch(r"(0x[0-9A-Fa-f]+)\+(0x[0-9A-Fa-f]+|\d+)\*n", text)
+    found = re.fullmatch(r"(0x[0-9A-Fa-f]+)\+(0x[0-9A-Fa-f]+|\d+)\*([a-z])", text)
     if found:
         base = int(found.group(1), 0)
         step = int(found.group(2), 0)
-        return [(base + step * n, n) for n in range(16)]
-    return [(int(text, 0), None)]
+        letter = found.group(3)
+        if letter == "n":
+            span = range(16)
+        elif indices is None:
+            sys.exit("offset %s has no reset table to count its entries" % text)
+        else:
+            span = sorted(indices)
+        return [(base + step * i, i, letter) for i in span]
+    return [(int(text, 0), None, None)]
 
 
 def bits(text):
@@ -65,21 +74,37 @@ def bits(text):
     return msb, lsb
 
 
-def cfg_path(description, n):
-    found = re.search(r"``(cfg\.[^`]+)``", description)
+def cfg_path(description, n, letter):
+    """The field's place in regs_cfg (cfg.) or in regs_hdr_cfg (hdr.)."""
+    found = re.search(r"``((?:cfg|hdr)\.[^`]+)``", description)
     if not found:
         return ""
     path = found.group(1)
     if n is not None:
-        path = path.replace("[n]", "[%d]" % n)
+        path = path.replace("[%s]" % letter, "[%d]" % n)
     return path
+
+
+def reset_tables(tables):
+    """Per-entry reset values, from the tables titled "Reset values of REGISTER"."""
+    found = {}
+    for title, rows in tables:
+        named = re.fullmatch(r"Reset values of (\w+)", title)
+        if not named or not rows:
+            continue
+        if len(rows[0]) != 2:
+            sys.exit("reset table of %s must have two columns" % named.group(1))
+        found[named.group(1)] = {int(row[0]): number(row[1]) for row in rows[1:]}
+    return found
 
 
 def collect(text):
     fields = []
     events = []
     limits = []
-    for _title, rows in list_tables(text):
+    tables = list_tables(text)
+    resets = reset_tables(tables)
+    for _title, rows in tables:
         if not rows:
             continue
         header = [h.lower() for h in rows[0]]
@@ -102,18 +127,28 @@ def collect(text):
         for row in body:
             cell = dict(zip(header, row))
             if cell["offset"]:
-                places = offsets(cell["offset"])
                 register = cell["register"]
+                places = offsets(cell["offset"], resets.get(register))
             name = cell["field"] if has_field else register
             msb, lsb = bits(cell["bits"])
             access = cell["access"]
             if access not in ACCESS:
                 sys.exit("unknown access type %r" % access)
-            reset = number(cell["reset"])
             commit = cell.get("commit", "immediate" if access != "RO" else "n/a")
+            if commit not in ("immediate", "n/a", "shadowed", "HDR"):
+                sys.exit("unknown commit %r" % commit)
             description = cell.get("description", cell.get("counts", ""))
-            for offset, n in places:
+            for offset, n, letter in places:
                 label = register if n is None else "%s%d" % (register, n)
+                if cell["reset"] == "see below":
+                    if register not in resets or n not in resets[register]:
+                        sys.exit("no reset value of %s" % label)
+                    reset = resets[register][n]
+                else:
+                    reset = number(cell["reset"])
+                path = cfg_path(description, n, letter)
+                if (commit == "HDR") != path.startswith("hdr."):
+                    sys.exit("%s.%s: an HDR commit field must name its hdr. place" % (label, name))
                 fields.append(
                     {
                         "offset": offset,
@@ -125,7 +160,8 @@ def collect(text):
                         "access": access,
                         "reset": reset,
                         "shadowed": commit == "shadowed",
-                        "cfg": cfg_path(description, n),
+                        "hdr": commit == "HDR",
+                        "cfg": path,
                     }
                 )
     return fields, events, limits
@@ -281,7 +317,7 @@ def write_sv(fields, events, limits, out):
     for f in fields:
         out.write(
             "  table_out.push_back('{12'h%03x, \"%s\", \"%s\", %d, %d, ACC_%s, "
-            "32'h%08x, 1'b%d, \"%s\"});\n"
+            "32'h%08x, 1'b%d, 1'b%d, \"%s\"});\n"
             % (
                 f["offset"],
                 f["register"],
@@ -291,6 +327,7 @@ def write_sv(fields, events, limits, out):
                 f["access"],
                 f["reset"],
                 1 if f["shadowed"] else 0,
+                1 if f["hdr"] else 0,
                 f["cfg"],
             )
         )
@@ -310,10 +347,20 @@ def write_sv(fields, events, limits, out):
     out.write("function automatic logic [31:0] cfg_value(egb_pkg::egb_cfg_t cfg, int index);\n")
     out.write("  case (index)\n")
     for index, f in enumerate(fields):
-        if not f["cfg"]:
+        if not f["cfg"] or f["hdr"]:
             continue
         path = f["cfg"]
         out.write("    %d: return 32'(%s);\n" % (index, path))
+    out.write("    default: return 32'hxxxxxxxx;\n")
+    out.write("  endcase\n")
+    out.write("endfunction\n\n")
+    out.write("// merge settings of a field, by its index in the table\n")
+    out.write("function automatic logic [31:0] hdr_value(egb_pkg::egb_hdr_cfg_t hdr, int index);\n")
+    out.write("  case (index)\n")
+    for index, f in enumerate(fields):
+        if not f["hdr"]:
+            continue
+        out.write("    %d: return 32'(%s);\n" % (index, f["cfg"]))
     out.write("    default: return 32'hxxxxxxxx;\n")
     out.write("  endcase\n")
     out.write("endfunction\n")

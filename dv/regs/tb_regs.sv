@@ -20,6 +20,7 @@ module tb_regs;
     access_e access;
     logic [31:0] reset;
     bit shadowed;
+    bit hdr;
     string cfg;
   } field_t;
 
@@ -58,6 +59,8 @@ module tb_regs;
   logic apb_pslverr;
   logic fc_regs_commit = 1'b0;
   egb_cfg_t regs_cfg;
+  egb_hdr_cfg_t regs_hdr_cfg;
+  logic regs_hold;
   logic [EVENTS_W-1:0] events_bits = '0;
   egb_events_t regs_events;
   logic [GAIN_W-1:0] trk_regs_gain = GAIN_ONE;
@@ -85,6 +88,8 @@ module tb_regs;
       .apb_pslverr(apb_pslverr),
       .fc_regs_commit(fc_regs_commit),
       .regs_cfg(regs_cfg),
+      .regs_hdr_cfg(regs_hdr_cfg),
+      .regs_hold(regs_hold),
       .regs_events(regs_events),
       .trk_regs_gain(trk_regs_gain),
       .stats_regs_zone_valid(stats_regs_zone_valid),
@@ -104,12 +109,14 @@ module tb_regs;
   logic [31:0] active[FIELD_COUNT];
   logic [31:0] frame_count;
   logic [31:0] done_count;
+  logic [31:0] hdr_frame_count;
   logic irq_expected;
   int index_hold;
   int index_status;
   int index_enable;
   int index_frame_count;
   int index_done_count;
+  int index_hdr_frame_count;
   int index_gain;
   int counter_index[EVENTS_W];
 
@@ -155,12 +162,14 @@ module tb_regs;
     end
     frame_count  = '0;
     done_count   = '0;
+    hdr_frame_count = '0;
     irq_expected = 1'b0;
   endfunction
 
   function automatic logic [31:0] field_now(int i);
     if (i == index_frame_count) return frame_count;
     if (i == index_done_count) return done_count;
+    if (i == index_hdr_frame_count) return hdr_frame_count;
     if (i == index_gain) return 32'(trk_regs_gain);
     return value[i];
   endfunction
@@ -238,6 +247,9 @@ module tb_regs;
       if (!held) frame_count = frame_count + 1;
     end
 
+    // the hdr commit, held by HOLD as it stood before this cycle's write
+    if (pulses[EV_HDR_START] && !held) hdr_frame_count = hdr_frame_count + 1;
+
     value[index_status] = value[index_status] | 32'(pulses);
     if (pulses[EV_FRAME_DONE]) done_count = done_count + 1;
     for (int e = 0; e < EVENTS_W; e++) begin
@@ -250,12 +262,33 @@ module tb_regs;
     irq_expected = |(status_before & enable_before);
   endfunction
 
-  // compare every committed field with the active copy
+  // compare every committed field with the active copy, and the merge settings
+  // with the shadow copy after the limits of the hdr commit
   function automatic void check_cfg();
+    logic [31:0] limited[FIELD_COUNT];
+    limited = value;
+    commit_limits(limited);
     foreach (fields[i]) begin
       logic [31:0] seen;
       int width;
-      if (fields[i].cfg == "") continue;
+      if (!fields[i].hdr) continue;
+      width = fields[i].msb - fields[i].lsb + 1;
+      seen  = hdr_value(regs_hdr_cfg, i) & ones(width);
+      check(seen === (limited[i] & ones(width)), $sformatf(
+            "regs_hdr_cfg %s (%s.%s) is %h, expected %h",
+            fields[i].cfg,
+            fields[i].register,
+            fields[i].field,
+            seen,
+            limited[i] & ones(width)
+            ));
+    end
+    check(regs_hold === value[index_hold][0], $sformatf(
+          "regs_hold is %b, expected %b", regs_hold, value[index_hold][0]));
+    foreach (fields[i]) begin
+      logic [31:0] seen;
+      int width;
+      if (fields[i].cfg == "" || fields[i].hdr) continue;
       width = fields[i].msb - fields[i].lsb + 1;
       seen  = cfg_value(regs_cfg, i) & ones(width);
       check(seen === (active[i] & ones(width)), $sformatf(
@@ -493,7 +526,7 @@ module tb_regs;
     bit done[1024];
     foreach (fields[i]) begin
       int word = int'(fields[i].offset >> 2);
-      if (done[word] || !fields[i].shadowed) continue;
+      if (done[word] || !(fields[i].shadowed || fields[i].hdr)) continue;
       done[word] = 1'b1;
       apb_write(fields[i].offset, $urandom, 4'(1 + $urandom_range(0, 14)));
     end
@@ -578,7 +611,7 @@ module tb_regs;
   task automatic test_w1c_and_irq();
     test_name = "w1c and irq";
     apply_reset();
-    apb_write(12'h014, 32'h0000_03FF);
+    apb_write(12'h014, 32'h0000_FFFF);
     for (int e = 0; e < EVENTS_W; e++) begin
       pulse_events(EVENTS_W'(1 << e));
       idle(2);
@@ -628,6 +661,7 @@ module tb_regs;
 
     // read sampled in the cycle of an increment
     for (int e = 2; e < EVENTS_W; e++) begin
+      if (counter_index[e] < 0) continue;
       @(negedge clk);
       apb_psel = 1'b1;
       apb_penable = 1'b0;
@@ -646,6 +680,7 @@ module tb_regs;
 
     // clear in the cycle of an increment
     for (int e = 2; e < EVENTS_W; e++) begin
+      if (counter_index[e] < 0) continue;
       @(negedge clk);
       apb_psel = 1'b1;
       apb_penable = 1'b0;
@@ -722,6 +757,11 @@ module tb_regs;
     apb_write(fields[i].offset, word);
   endtask
 
+  // the value that the block uses for a field, from the active copy or the merge settings
+  function automatic logic [31:0] used_value(int i);
+    return fields[i].hdr ? hdr_value(regs_hdr_cfg, i) : cfg_value(regs_cfg, i);
+  endfunction
+
   // the value that a limit gives a field, with the other fields as they stand
   function automatic logic [31:0] limited_value(limit_t limit, logic [31:0] field_value);
     logic [31:0] trial[FIELD_COUNT];
@@ -791,12 +831,12 @@ module tb_regs;
           apb_read(fields[i].offset);
           pulse_commit();
           idle(1);
-          check(cfg_value(regs_cfg, i) === expected, $sformatf(
+          check(used_value(i) === expected, $sformatf(
                 "%s.%s written %h is committed as %h, expected %h",
                 limit.register,
                 limit.field,
                 values[k],
-                cfg_value(regs_cfg, i),
+                used_value(i),
                 expected
                 ));
         end
@@ -816,7 +856,7 @@ module tb_regs;
       bit limited = 1'b0;
       logic [31:0] top;
       foreach (limits[row]) if (limits[row].index == i) limited = 1'b1;
-      if (limited || fields[i].access != ACC_RW || !fields[i].shadowed) continue;
+      if (limited || fields[i].access != ACC_RW || !(fields[i].shadowed || fields[i].hdr)) continue;
       top = ones(fields[i].msb - fields[i].lsb + 1);
       for (int k = 0; k < 3; k++) begin
         logic [31:0] written = (k == 0) ? 32'h0 : ((k == 1) ? top : ($urandom & top));
@@ -824,12 +864,12 @@ module tb_regs;
         pulse_commit();
         idle(1);
         if (fields[i].cfg == "") continue;
-        check(cfg_value(regs_cfg, i) === written, $sformatf(
+        check(used_value(i) === written, $sformatf(
               "%s.%s written %h is committed as %h",
               fields[i].register,
               fields[i].field,
               written,
-              cfg_value(regs_cfg, i)
+              used_value(i)
               ));
       end
     end
@@ -1018,6 +1058,129 @@ module tb_regs;
     check(last_rdata == 0, "DONE_COUNT not cleared by reset");
   endtask
 
+  // hdr commits: counted unless held, apart from the frame controller's commit
+  task automatic pulse_hdr_start(bit with_commit = 1'b0);
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b1;
+    fc_regs_commit = with_commit;
+    events_bits[EV_FRAME_START] = with_commit;
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b0;
+    fc_regs_commit = 1'b0;
+    events_bits[EV_FRAME_START] = 1'b0;
+  endtask
+
+  task automatic test_hdr_commit();
+    int index_ratio;
+    int ratio_rows;
+    logic [31:0] count_before;
+    test_name = "hdr commit";
+    apply_reset();
+    index_ratio = find_field("HDR_RATIO", "RATIO");
+
+    for (int round = 0; round < 6; round++) begin
+      write_random_shadow();
+      apb_write(12'h008, 32'(round % 3 == 1));
+      pulse_hdr_start(round >= 3);
+      idle(1);
+      apb_read(12'h020);
+      apb_read(12'h00C);
+    end
+    apb_write(12'h008, 32'h0);
+
+    // a write whose second access cycle is the clock of the long start of frame
+    apb_write(12'h304, 32'h0000_0200);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = 12'h304;
+    apb_pwdata = 32'h0000_0A00;
+    apb_pstrb = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b1;
+    #1;
+    check(apb_pready === 1'b1, "write not in its second access cycle");
+    check(regs_hdr_cfg.ratio === 13'h0200, $sformatf(
+          "ratio %h offered in the clock of the write, expected the old 0200", regs_hdr_cfg.ratio));
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    #1;
+    check(regs_hdr_cfg.ratio === 13'h0A00, "ratio write not offered after its transfer");
+
+    // HOLD written in the clock of the long start of frame
+    count_before = hdr_frame_count;
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = 12'h008;
+    apb_pwdata = 32'h0000_0001;
+    apb_pstrb = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b1;
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    idle(1);
+    apb_read(12'h020);
+    check(last_rdata == count_before + 1, "HOLD written with the hdr commit held it");
+    pulse_hdr_start();
+    apb_read(12'h020);
+    check(last_rdata == count_before + 1, "held hdr commit counted");
+    apb_write(12'h008, 32'h0);
+
+    // read sampled in the cycle of an increment returns the value before it
+    count_before = hdr_frame_count;
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = 12'h020;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    events_bits[EV_HDR_START] = 1'b1;
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b0;
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    check(last_rdata == count_before, "HDR_FRAME_COUNT read as it increments");
+
+    // a run of commits, the ratio at and beyond both limits
+    ratio_rows = 0;
+    foreach (limits[row]) begin
+      if (limits[row].index != index_ratio) continue;
+      ratio_rows++;
+      for (int k = 0; k < 5; k++) begin
+        logic [31:0] ratios[5] = '{32'h0, 32'h0FF, 32'h100, 32'h1000, 32'h1FFF};
+        write_field(index_ratio, ratios[k]);
+        idle(1);
+        check(regs_hdr_cfg.ratio === limited_value(limits[row], ratios[k]), $sformatf(
+              "ratio written %h offered as %h", ratios[k], regs_hdr_cfg.ratio));
+      end
+    end
+    check(ratio_rows == 1, "no limit row of HDR_RATIO.RATIO in the specification");
+    @(negedge clk);
+    events_bits[EV_HDR_START] = 1'b1;
+    idle(300);
+    events_bits[EV_HDR_START] = 1'b0;
+    apb_read(12'h020);
+    check(last_rdata == hdr_frame_count, "HDR_FRAME_COUNT after a run");
+    check(hdr_frame_count > 300, "hdr commits of the run not counted");
+    read_all();
+    apply_reset();
+    apb_read(12'h020);
+    check(last_rdata == 0, "HDR_FRAME_COUNT not cleared by reset");
+  endtask
+
   task automatic test_unmapped();
     test_name = "unmapped";
     apply_reset();
@@ -1045,6 +1208,7 @@ module tb_regs;
     index_enable = find_field("IRQ_ENABLE", "ENABLE");
     index_frame_count = find_field("FRAME_COUNT", "COUNT");
     index_done_count = find_field("DONE_COUNT", "COUNT");
+    index_hdr_frame_count = find_field("HDR_FRAME_COUNT", "COUNT");
     index_gain = find_field("GAIN", "GAIN");
     foreach (counter_index[e]) counter_index[e] = -1;
     foreach (events[e]) begin
@@ -1067,6 +1231,7 @@ module tb_regs;
     test_limits();
     test_zone_pairs();
     test_done_count();
+    test_hdr_commit();
     test_unmapped();
 
     idle(4);
