@@ -5,7 +5,7 @@
 #define EGB_ID                          0x000u
 #define EGB_ID_VALUE                    0x45474253u
 #define EGB_VERSION                     0x004u
-#define EGB_VERSION_VALUE               0x00010000u
+#define EGB_VERSION_VALUE               0x00010001u
 #define EGB_VERSION_MAJOR_SHIFT         16u
 #define EGB_VERSION_MAJOR_MASK          0xFFFF0000u
 #define EGB_VERSION_MINOR_SHIFT         0u
@@ -25,7 +25,7 @@
 
 #define EGB_IRQ_STATUS                  0x010u
 #define EGB_IRQ_ENABLE                  0x014u
-#define EGB_IRQ_MASK                    0x000003FFu
+#define EGB_IRQ_MASK                    0x0000FFFFu
 #define EGB_IRQ_FRAME_START             (1u << 0)
 #define EGB_IRQ_FRAME_DONE              (1u << 1)
 #define EGB_IRQ_OVERFLOW                (1u << 2)
@@ -36,6 +36,12 @@
 #define EGB_IRQ_READ_ERROR              (1u << 7)
 #define EGB_IRQ_WRITE_ERROR             (1u << 8)
 #define EGB_IRQ_MASK_ERROR              (1u << 9)
+#define EGB_IRQ_HDR_START               (1u << 10)
+#define EGB_IRQ_HDR_MISS                (1u << 11)
+#define EGB_IRQ_HDR_LONG_ERROR          (1u << 12)
+#define EGB_IRQ_HDR_UNMERGED            (1u << 13)
+#define EGB_IRQ_HDR_SHORT_DROP          (1u << 14)
+#define EGB_IRQ_HDR_OFF_DROP            (1u << 15)
 
 #define EGB_GAIN                        0x018u
 #define EGB_GAIN_SHIFT                  0u
@@ -43,6 +49,7 @@
 #define EGB_GAIN_RESET                  0x00004000u
 
 #define EGB_DONE_COUNT                  0x01Cu
+#define EGB_HDR_FRAME_COUNT             0x020u
 
 /* frame and learning */
 #define EGB_FRAME_SIZE                  0x040u
@@ -170,6 +177,11 @@
 #define EGB_READ_ERROR_COUNT            0x0D4u
 #define EGB_WRITE_ERROR_COUNT           0x0D8u
 #define EGB_MASK_ERROR_COUNT            0x0DCu
+#define EGB_HDR_MISS_COUNT              0x0E0u
+#define EGB_HDR_LONG_ERROR_COUNT        0x0E4u
+#define EGB_HDR_UNMERGED_COUNT          0x0E8u
+#define EGB_HDR_SHORT_DROP_COUNT        0x0ECu
+#define EGB_HDR_OFF_DROP_COUNT          0x0F0u
 #define EGB_ERROR_COUNT_MASK            0x0000FFFFu
 
 /* zones */
@@ -197,5 +209,54 @@
 /* zone statistics */
 #define EGB_ZONE_COUNT(n)               (0x200u + 0x4u * (n))
 #define EGB_ZONE_FRAME                  0x240u
+
+/* hdr merge, shadowed and taken at each long start of frame */
+#define EGB_HDR_CTRL                    0x300u
+#define EGB_HDR_CTRL_ENABLE_SHIFT       0u
+#define EGB_HDR_CTRL_ENABLE_MASK        0x00000001u
+#define EGB_HDR_CTRL_RESET              0x00000000u
+
+#define EGB_HDR_RATIO                   0x304u
+#define EGB_HDR_RATIO_RATIO_SHIFT       0u
+#define EGB_HDR_RATIO_RATIO_MASK        0x00001FFFu
+#define EGB_HDR_RATIO_RESET             0x00001000u
+#define EGB_HDR_RATIO_MIN               0x0100u
+#define EGB_HDR_RATIO_MAX               0x1000u
+#define EGB_HDR_RATIO_FRAC_BITS         8u
+
+#define EGB_HDR_BLEND                   0x308u
+#define EGB_HDR_BLEND_KNEE_SHIFT        0u
+#define EGB_HDR_BLEND_KNEE_MASK         0x000003FFu
+#define EGB_HDR_BLEND_SLOPE_SHIFT       16u
+#define EGB_HDR_BLEND_SLOPE_MASK        0xFFFF0000u
+#define EGB_HDR_BLEND_RESET             0x00400300u
+#define EGB_HDR_SLOPE_FRAC_BITS         12u
+
+#define EGB_HDR_GHOST                   0x30Cu
+#define EGB_HDR_GHOST_THRESH_SHIFT      0u
+#define EGB_HDR_GHOST_THRESH_MASK       0x00003FFFu
+#define EGB_HDR_GHOST_RESET             0x00000100u
+
+#define EGB_HDR_KNOTS                   65u
+#define EGB_HDR_CURVE(k)                (0x400u + 0x4u * (k))
+#define EGB_HDR_CURVE_GAIN_SHIFT        0u
+#define EGB_HDR_CURVE_GAIN_MASK         0x00FFFFFFu
+#define EGB_HDR_CURVE_FRAC_BITS         16u
+/* reset gains of knots 0 to 64 */
+#define EGB_HDR_CURVE_RESET_VALUES      { \
+  0x0FFC00u, 0x0E4BFFu, 0x0D0D1Bu, 0x0C1543u, 0x0B4D7Bu, \
+  0x0A1C02u, 0x093A84u, 0x088B44u, 0x07FE00u, 0x0725FFu, \
+  0x06868Du, 0x060AA1u, 0x05A6BEu, 0x050E01u, 0x049D42u, \
+  0x0445A2u, 0x03FF00u, 0x039300u, 0x034347u, 0x030551u, \
+  0x02D35Fu, 0x028701u, 0x024EA1u, 0x0222D1u, 0x01FF80u, \
+  0x01C980u, 0x01A1A3u, 0x0182A8u, 0x0169AFu, 0x014380u, \
+  0x012751u, 0x011169u, 0x00FFC0u, 0x00E4C0u, 0x00D0D2u, \
+  0x00C154u, 0x00B4D8u, 0x00A1C0u, 0x0093A8u, 0x0088B4u, \
+  0x007FE0u, 0x007260u, 0x006869u, 0x0060AAu, 0x005A6Cu, \
+  0x0050E0u, 0x0049D4u, 0x00445Au, 0x003FF0u, 0x003930u, \
+  0x003434u, 0x003055u, 0x002D36u, 0x002870u, 0x0024EAu, \
+  0x00222Du, 0x001FF8u, 0x001C98u, 0x001A1Au, 0x00182Bu, \
+  0x00169Bu, 0x001438u, 0x001275u, 0x001117u, 0x000FFCu \
+}
 
 #endif /* EGB_REGS_H */
