@@ -11,6 +11,7 @@ module egb_frame_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             s_axis_video_tuser,
     input  logic                             s_axis_video_tlast,
+    input  logic                             hdr_fc_merged,
     output logic                             fc_regs_commit,
     input  egb_cfg_t                         regs_cfg,
     output egb_snap_t      [            1:0] fc_snap,
@@ -63,6 +64,7 @@ module egb_frame_ctrl
   localparam int unsigned MAP_REPORT = 2;
 
   typedef struct packed {
+    logic             merged;
     logic             tuser;
     logic             tlast;
     logic [PIX_W-1:0] chroma;
@@ -130,8 +132,10 @@ module egb_frame_ctrl
   logic [COORD_W-1:0] model_height_q;
   logic [MODEL_ADDR_W-1:0] model_base_q;
   logic model_color_q;
+  logic model_merged_q;
   logic geometry_differs;
   logic color_differs;
+  logic merged_differs;
 
   // start of frame
   logic start_fire;
@@ -221,6 +225,7 @@ module egb_frame_ctrl
   assign s_axis_video_tready = rst_n;
   assign fifo_push_valid = s_axis_video_tvalid && s_axis_video_tready;
   assign fifo_push_beat = '{
+          merged: hdr_fc_merged,
           tuser: s_axis_video_tuser,
           tlast: s_axis_video_tlast,
           chroma: s_axis_video_tdata[2*PIX_W-1:PIX_W],
@@ -440,6 +445,8 @@ module egb_frame_ctrl
   assign geometry_differs = (regs_cfg.width != model_width_q) ||
       (regs_cfg.height != model_height_q) || (regs_cfg.model_base != model_base_q);
   assign color_differs = (regs_cfg.color != model_color_q);
+  // the start of frame waits at the fifo head from the commit to the start
+  assign merged_differs = (fifo_head.merged != model_merged_q);
 
   always_comb begin
     snap_new = '0;
@@ -448,7 +455,7 @@ module egb_frame_ctrl
     if (!regs_cfg.bypass) begin
       snap_new.geom_change = !model_seen_q || bypass_q || geometry_differs;
       snap_new.invalidate = !model_seen_q || bypass_q || geometry_differs || color_differs ||
-          regs_cfg.model_reset;
+          merged_differs || regs_cfg.model_reset;
     end
   end
 
@@ -496,6 +503,7 @@ module egb_frame_ctrl
       model_height_q <= '0;
       model_base_q <= '0;
       model_color_q <= 1'b0;
+      model_merged_q <= 1'b0;
     end else if (start_fire) begin
       seq_q <= seq_q + 1'b1;
       parity_q <= seq_q[0];
@@ -509,6 +517,7 @@ module egb_frame_ctrl
         model_height_q <= snap_next.cfg.height;
         model_base_q   <= snap_next.cfg.model_base;
         model_color_q  <= snap_next.cfg.color;
+        model_merged_q <= fifo_head.merged;
       end
     end
   end

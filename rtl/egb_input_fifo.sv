@@ -1,5 +1,5 @@
 module egb_input_fifo #(
-    parameter  int unsigned ENTRY_W = 22,
+    parameter  int unsigned ENTRY_W = 23,
     parameter  int unsigned DEPTH   = 4096,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (

@@ -44,6 +44,12 @@ module egb_frame_ctrl_chk
     input logic                           fc_out_ready,
     input egb_pix_t                       fc_out_pix,
     input logic                           start_fire,
+    input logic                           fifo_head_valid,
+    // only the mark and the start of frame flag are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [              22:0] fifo_head,
+    input egb_snap_t                      snap_next,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                           frames_push_ready,
     input logic                           frame_done,
     input logic                           fc_regs_frame_done,
@@ -138,6 +144,32 @@ module egb_frame_ctrl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) start_fire |-> frames_push_ready)
   else $error("frame queue full at frame start");
+
+  // hdr mark of the last model frame, taken from the start of frame at the fifo head
+  localparam int unsigned HEAD_MERGED = 22;
+  localparam int unsigned HEAD_TUSER = 21;
+
+  logic last_mark_q;
+  logic mark_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_mark_q <= 1'b0;
+      mark_seen_q <= 1'b0;
+    end else if (start_fire && !snap_next.cfg.bypass) begin
+      last_mark_q <= fifo_head[HEAD_MERGED];
+      mark_seen_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_fire |-> fifo_head_valid && fifo_head[HEAD_TUSER])
+  else $error("frame started without its start of frame at the fifo head");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_fire && !snap_next.cfg.bypass && mark_seen_q && (fifo_head[HEAD_MERGED] != last_mark_q)
+      |-> snap_next.invalidate)
+  else $error("model frame with another hdr mark than the last not invalidated");
 
   assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> fc_regs_frame_done)
   else $error("frame done not reported");

@@ -1,7 +1,7 @@
 // the assertions sample rst_n in disable iff, which is not a flop use of the reset
 /* verilator lint_off SYNCASYNCNET */
 module egb_input_fifo_chk #(
-    parameter int unsigned ENTRY_W = 22,
+    parameter int unsigned ENTRY_W = 23,
     parameter int unsigned DEPTH = 4096,
     parameter int unsigned WORD_ENTRIES = 11,
     parameter int unsigned RAM_WORDS = 373,
