@@ -12,3 +12,4 @@ bind egb_top egb_model_dma_chk u_model_dma_chk (
     .wb_fc_closed(wb_stats_closed),
     .*
 );
+bind egb_hdr_merge egb_hdr_merge_chk u_hdr_merge_chk (.*);
