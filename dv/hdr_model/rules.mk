@@ -1,0 +1,15 @@
+HDR_MODEL_BUILD := $(BUILD)/hdr_model
+HDR_MODEL_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top/model
+HDR_ARITH_SOURCES := dv/top/model/egb_hdr_arith.cpp
+HDR_MODEL_HEADERS := $(wildcard dv/top/model/egb_hdr_*.h dv/model/egb_hdr_*.h)
+
+$(HDR_MODEL_BUILD)/hdr_arith_check: dv/hdr_model/hdr_arith_check.cpp $(HDR_ARITH_SOURCES) \
+    $(HDR_MODEL_HEADERS)
+	mkdir -p $(HDR_MODEL_BUILD)
+	$(CXX) $(HDR_MODEL_CFLAGS) -o $@ dv/hdr_model/hdr_arith_check.cpp $(HDR_ARITH_SOURCES)
+
+.PHONY: test-hdr-model
+test-hdr-model: $(HDR_MODEL_BUILD)/hdr_arith_check
+	$(HDR_MODEL_BUILD)/hdr_arith_check
+
+TEST_TARGETS += test-hdr-model
