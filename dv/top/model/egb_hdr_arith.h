@@ -1,6 +1,7 @@
 #ifndef EGB_HDR_ARITH_H
 #define EGB_HDR_ARITH_H
 
+#include <cmath>
 #include <cstdint>
 
 namespace egb {
@@ -10,7 +11,31 @@ constexpr uint32_t kHdrWeightOne = 4096;
 constexpr uint32_t kHdrRatioMin = 0x100;
 constexpr uint32_t kHdrRatioMax = 0x1000;
 
-void hdr_reset_curve(uint32_t curve[65]);
+// K[k] = round(1047552 / sqrt(U_k)) with U_k = 2^e * (4 + m) / 4, decided by
+// comparing squares so that no real rounding can flip a knot. Inline, so that
+// the register model needs no other source file.
+inline void hdr_reset_curve(uint32_t curve[65]) {
+  const __int128 scale = static_cast<__int128>(1) << 16;
+  const __int128 numerator = scale * 1023 * 2 / 128;
+  for (int knot = 0; knot < kHdrKnots; knot++) {
+    int exponent = knot / 4;
+    int step = knot % 4;
+    __int128 quarters = (static_cast<__int128>(1) << exponent) * (4 + step);
+    // n <= X  <=>  n^2 * quarters <= 4 * numerator^2
+    __int128 limit = 4 * numerator * numerator;
+    __int128 estimate = static_cast<__int128>(
+        std::floor(static_cast<double>(numerator) / std::sqrt(static_cast<double>(quarters) / 4)));
+    while (estimate > 0 && estimate * estimate * quarters > limit) estimate--;
+    while ((estimate + 1) * (estimate + 1) * quarters <= limit) estimate++;
+    // X against n + 1/2: (2n + 1)^2 * quarters against 4 * (2 * numerator)^2
+    __int128 odd = 2 * estimate + 1;
+    __int128 left = odd * odd * quarters;
+    __int128 right = 4 * limit;
+    __int128 value = estimate;
+    if (left < right || (left == right && (estimate & 1) != 0)) value++;
+    curve[knot] = static_cast<uint32_t>(value);
+  }
+}
 
 // values as committed, ratio already limited
 struct HdrSettings {
