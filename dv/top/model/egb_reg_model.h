@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <map>
 
+#include "egb_hdr_model.h"
 #include "egb_model.h"
 
 namespace egb {
@@ -19,6 +20,7 @@ enum RegOffset : uint32_t {
   kRegIrqEnable = 0x014,
   kRegGain = 0x018,
   kRegDoneCount = 0x01C,
+  kRegHdrFrameCount = 0x020,
   kRegFrameSize = 0x040,
   kRegMode = 0x044,
   kRegLearn = 0x048,
@@ -45,8 +47,15 @@ enum RegOffset : uint32_t {
   kRegCounters = 0x0C0,
   kRegZones = 0x100,
   kRegZoneCount = 0x200,
-  kRegZoneFrame = 0x240
+  kRegZoneFrame = 0x240,
+  kRegHdrCtrl = 0x300,
+  kRegHdrRatio = 0x304,
+  kRegHdrBlend = 0x308,
+  kRegHdrGhost = 0x30C,
+  kRegHdrCurve = 0x400
 };
+
+constexpr uint32_t kVersionValue = 0x00010001;
 
 // event bits, as egb_events_t
 enum EventBit : int {
@@ -60,15 +69,25 @@ enum EventBit : int {
   kEvReadError = 7,
   kEvWriteError = 8,
   kEvMaskError = 9,
-  kEvents = 10
+  kEvents = 10,
+  kEvHdrStart = 10,
+  kEvHdrMiss = 11,
+  kEvHdrLongError = 12,
+  kEvHdrUnmerged = 13,
+  kEvHdrShortDrop = 14,
+  kEvHdrOffDrop = 15,
+  kEventBits = 16
 };
 
 inline uint32_t reg_zone_x(int zone) { return kRegZones + 0x10 * zone; }
 inline uint32_t reg_zone_y(int zone) { return kRegZones + 0x10 * zone + 4; }
 inline uint32_t reg_zone_ctrl(int zone) { return kRegZones + 0x10 * zone + 8; }
+// the merge's counters follow the others, HDR_START has none
 inline uint32_t reg_counter(int event) {
+  if (event >= kEvHdrMiss) return kRegCounters + 0x20 + 4 * (event - kEvHdrMiss);
   return kRegCounters + 4 * (event - kEvOverflow);
 }
+inline uint32_t reg_hdr_curve(int knot) { return kRegHdrCurve + 4 * knot; }
 
 struct Zone {
   bool enable = false;
@@ -151,6 +170,13 @@ class RegModel {
       add(reg_zone_y(zone), 0x0FFF0FFF, 0x086F0000);
       add(reg_zone_ctrl(zone), 0x3, 0x0, 0x4);
     }
+    add(kRegHdrCtrl, 0x1, 0x0);
+    add(kRegHdrRatio, 0x1FFF, 0x1000);
+    add(kRegHdrBlend, 0xFFFF03FF, 0x00400300);
+    add(kRegHdrGhost, 0x3FFF, 0x0100);
+    uint32_t curve[kHdrKnots];
+    hdr_reset_curve(curve);
+    for (int knot = 0; knot < kHdrKnots; knot++) add(reg_hdr_curve(knot), 0xFFFFFF, curve[knot]);
     fields_[kRegCtrl].shadowed = false;
     shadow_.clear();
     for (auto& item : fields_) shadow_[item.first] = item.second.reset;
@@ -163,9 +189,9 @@ class RegModel {
     if (fields_.count(addr)) return true;
     if (addr == kRegId || addr == kRegVersion || addr == kRegFrameCount ||
         addr == kRegIrqStatus || addr == kRegIrqEnable || addr == kRegGain ||
-        addr == kRegDoneCount)
+        addr == kRegDoneCount || addr == kRegHdrFrameCount)
       return true;
-    if (addr >= kRegCounters && addr <= kRegCounters + 0x1C) return true;
+    if (addr >= kRegCounters && addr <= reg_counter(kEvHdrOffDrop)) return true;
     if (addr >= kRegZoneCount && addr <= kRegZoneFrame) return true;
     return false;
   }
@@ -178,7 +204,7 @@ class RegModel {
       if ((strb >> byte) & 1) byte_mask |= 0xFFu << (8 * byte);
     }
     if (addr == kRegIrqEnable) {
-      irq_enable_ = ((irq_enable_ & ~byte_mask) | (data & byte_mask)) & 0x3FF;
+      irq_enable_ = ((irq_enable_ & ~byte_mask) | (data & byte_mask)) & 0xFFFF;
       return true;
     }
     auto found = fields_.find(addr);
@@ -233,6 +259,24 @@ class RegModel {
     for (int zone = 0; zone < kZones; zone++)
       active_[reg_zone_ctrl(zone)] &= ~0x4u;
     return false;
+  }
+
+  // The merge settings that a long start of frame would commit now, with
+  // RATIO limited. The merge keeps its own active copy; the copies of these
+  // registers that the frame controller's commit makes are never used.
+  HdrConfig hdr_shadow() const {
+    HdrConfig cfg;
+    cfg.enable = shadow_.at(kRegHdrCtrl) & 1;
+    uint32_t ratio = shadow_.at(kRegHdrRatio) & 0x1FFF;
+    cfg.settings.ratio = std::min(std::max(ratio, kHdrRatioMin), kHdrRatioMax);
+    uint32_t blend = shadow_.at(kRegHdrBlend);
+    cfg.settings.knee = blend & 0x3FF;
+    cfg.settings.slope = blend >> 16;
+    cfg.settings.ghost = shadow_.at(kRegHdrGhost) & 0x3FFF;
+    for (int knot = 0; knot < kHdrKnots; knot++) {
+      cfg.settings.curve[knot] = shadow_.at(reg_hdr_curve(knot)) & 0xFFFFFF;
+    }
+    return cfg;
   }
 
   // configuration taken by the last commit
