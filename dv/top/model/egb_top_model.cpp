@@ -51,6 +51,7 @@ void TopModel::reset() {
   released_next_ = next_frame_;
   first_model_ = true;
   last_bypass_ = false;
+  last_model_merged_ = false;
   zone_carry_ = 0;
   map_.assign(kMapLines, 1);
   last_invalidate_ = next_frame_;
@@ -143,7 +144,7 @@ bool TopModel::step_controller() {
     }
     auto commit = commits_.front();
     commits_.pop_front();
-    start_frame(commit.first, commit.second);
+    start_frame(commit.first, commit.second, beat.merged);
     phase_ = Phase::kLine;
     x_ = 0;
     y_ = 0;
@@ -201,7 +202,7 @@ bool TopModel::step_controller() {
   return true;
 }
 
-void TopModel::start_frame(const FrameConfig& cfg, bool held) {
+void TopModel::start_frame(const FrameConfig& cfg, bool held, bool merged) {
   (void)held;
   events[kEvFrameStart]++;
   Frame frame;
@@ -211,6 +212,7 @@ void TopModel::start_frame(const FrameConfig& cfg, bool held) {
   frame.cfg.engine.seq = seq_;
   seq_ = (seq_ + 1) & 0xFF;
   frame.bypass = cfg.bypass;
+  frame.merged = merged;
   if (!frame.bypass) {
     const Config& now = cfg.engine;
     const Config& before = last_model_cfg_.engine;
@@ -219,10 +221,11 @@ void TopModel::start_frame(const FrameConfig& cfg, bool held) {
                     cfg.model_base != last_model_cfg_.model_base;
     frame.geom_change = first_model_ || last_bypass_ || geometry;
     frame.invalidate = frame.geom_change || cfg.model_reset ||
-                       now.color != before.color;
+                       now.color != before.color || merged != last_model_merged_;
     frame.zone_pending = zone_carry_ | cfg.zone_reset;
     first_model_ = false;
     last_model_cfg_ = cfg;
+    last_model_merged_ = merged;
   } else {
     zone_carry_ |= cfg.zone_reset;
   }

@@ -21,6 +21,8 @@ struct InBeat {
   uint32_t data = 0;
   bool user = false;
   bool last = false;
+  // the HDR merge's mark, taken with the start of frame
+  bool merged = false;
 };
 
 struct OutBeat {
@@ -118,6 +120,7 @@ class TopModel {
     FrameConfig cfg;
     uint32_t seq = 0;
     bool bypass = false;
+    bool merged = false;
     bool invalidate = false;
     bool geom_change = false;
     uint32_t zone_pending = 0;
@@ -154,7 +157,7 @@ class TopModel {
 
   void error(const std::string& text);
   bool step_controller();
-  void start_frame(const FrameConfig& cfg, bool held);
+  void start_frame(const FrameConfig& cfg, bool held, bool merged);
   void end_frame(bool cut);
   void produce(uint32_t luma, uint32_t chroma, bool pad);
   void blend(Frame& frame);
@@ -187,6 +190,7 @@ class TopModel {
   bool first_model_ = true;
   bool last_bypass_ = false;
   FrameConfig last_model_cfg_;
+  bool last_model_merged_ = false;
   uint32_t zone_carry_ = 0;
   std::deque<Frame> frames_;
 
