@@ -1,0 +1,5 @@
+rtl/egb_pkg.sv
+-f rtl/hdr.f
+rtl/chk/egb_hdr_chk.sv
+rtl/chk/egb_hdr_merge_chk.sv
+dv/hdr/tb_hdr_binds.sv
