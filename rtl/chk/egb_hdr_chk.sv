@@ -430,7 +430,9 @@ module egb_hdr_chk
       end
       if (ctrl_store_short_valid) begin
         line_slot_q <= line_slot;
-        short_x_q   <= short_x + 1'b1;
+        if (short_x != X_W'(MAX_WIDTH)) begin
+          short_x_q <= short_x + 1'b1;
+        end
       end
       line_match_q <= line_match && !line_claimed;
       hit_due_q <= {hit_due_q[WAIT-2:0], hit_expected};
