@@ -485,6 +485,124 @@ only when the word holding its ``tlast`` has been written. Its reads run three
 words ahead of the port, because the last word of a line can hold a single
 beat (W = 3840) and a shallower queue then leaves a gap between lines.
 
+HDR merge
+---------
+
+``egb_hdr`` sits between the block's two input streams and the frame
+controller. It decides at the ports, in the clock of each transfer, which
+frame a beat belongs to and what happens to it, writes the long lines of
+stored frames into the line store (``egb_hdr_store``), looks each short line
+up there, and forms the pairs that the datapath (``egb_hdr_merge``) takes.
+Pair assembly, the wait for the store and the output sit in
+``egb_hdr_pair``. Both ``tready`` outputs are ``rst_n``.
+
+Frame modes and settings
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At a long start of frame the unit takes the enable of the commit (from the
+register file's copy, or the active one when CTRL.HOLD is set) and sets the
+long frame's mode to stored, passed through or dropped, from that enable and
+the one of the long frame before. The short frame that starts next is merged
+when the mode of the long frame current in its clock, a start of the same
+clock included, is stored. A merged short frame is open until the next short
+start of frame, or until a passed-through long frame starts and ends it.
+
+The active settings are a register written by each commit that is not
+held. Two more registers hold the settings of merged short frames, written
+in turn at each merged short start of frame from the active settings, or from
+the register file's copy when a commit takes place in that clock. Each beat
+carries the index of its frame's copy, and the datapath reads the copy that
+its pair names. Only the enable is reset. The other fields of the active
+settings are read only by merged frames, and the long frame of a merged frame
+had a commit that set the enable and wrote them.
+
+Long lines
+~~~~~~~~~~
+
+Long beats of stored frames pass an input register and are checked there
+against the length rule (Staggered HDR merge, Line store). The first beat of
+each line claims the store's next slot with the tag of the frame's sequence
+number (``HDR_SEQ_W`` bits, one count per stored frame) and the line number,
+and the beat with ``tlast`` ends the line. The beat that breaks the rule is
+given to the store as an abort without its pixel, and the frame stores
+nothing after it. A long start of frame that cuts an open line also gives an
+abort, except when the new frame is stored, because its claim in the same
+clock takes the store's write side. The unit keeps the slot of line 0, the
+frame's error flag and the line of the error.
+
+Short lines
+~~~~~~~~~~~
+
+A merged short frame takes its long frame's sequence number and slot of line
+0 at its start of frame, from the store's next slot when the long frame
+starts in the same clock. Each short line looks up the slot after the one of
+the line before, modulo ``HDR_LINES``, with the tag of its long frame and its
+line number. The lookup is allowed only below the long frame's error line.
+While the long frame is still current the error flag and line are read from
+the long side in every clock, and the short frame keeps a copy from the next
+long start of frame on.
+
+Pairs and timing
+~~~~~~~~~~~~~~~~
+
+The beats of the selected stream (passed-through long frames or merged short
+frames) share one pipeline, since the two never hold a beat in the same clock.
+A beat enters with a flush flag when a long start of frame ends a
+passed-through frame or a short start of frame ends a merged one, in addition
+to the flush that its own ``tuser`` gives. After the store's three clocks the
+assembly holds an even beat until its partner arrives, and a flush sends the
+held beat alone. A lone pixel with ``tlast`` enters the datapath one clock
+after its beat, so that it leaves in the first pixel's slot at its time, and
+it can never meet the cut pixel that its own start of frame sends in the same
+clock. Each entry leaves the datapath 18 clocks later, its first pixel goes
+to the output register, and the second pixel of a pair follows a clock later
+from a holding register. Beside the datapath travel the beats' ``tuser`` and
+``tlast``, the frame's mark, the lone flag and the upper four data bits of
+passed-through beats, so these leave as they came.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15
+
+   * - Step
+     - Clocks
+   * - input register, mode and flush known
+     - 1
+   * - line store lookup and read (``HDR_STORE_DELAY``)
+     - 3
+   * - pair register into the datapath
+     - 1
+   * - datapath (``HDR_MERGE_STAGES``)
+     - 18
+   * - output register
+     - 1
+   * - total, the named beat to the output (``HDR_DELAY``)
+     - 24
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Event
+     - Raised
+   * - HDR_START
+     - in the clock of the long start of frame, from the input port, so that
+       the register file counts the commit with CTRL.HOLD of that clock
+   * - HDR_OFF_DROP, HDR_SHORT_DROP
+     - one clock after the start of frame. A passed-through long frame that
+       ends a merged short frame in the clock of a short start of frame that
+       is dropped causes two drops, and the second is raised a clock later
+   * - HDR_LONG_ERROR
+     - two clocks after the beat that breaks the length rule
+   * - HDR_MISS
+     - five clocks after the first short beat of the line without a long
+       pixel, from the store's answer
+   * - HDR_UNMERGED
+     - one clock after the store's pulse
+
 Synthesis
 ---------
 
