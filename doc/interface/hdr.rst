@@ -124,15 +124,22 @@ unless the ring is full. Each slot records which long frame and which line
 it holds, how many pixels were written and whether the line has ended with
 ``tlast``. A line cut by a start of frame is left not ended.
 
+The stored long frames are numbered by a count that advances at each stored
+frame only, and a slot records the number of its frame. A slot claimed fewer
+than ``HDR_LINES`` claims ago belongs to one of the last ``HDR_LINES``
+stored frames, so the number, six bits wide, never lets a line of an earlier
+frame be taken for one of a later frame.
+
 Every long line of a stored frame must have the length of the frame's first
 long line, and the first line must end with ``tlast`` within ``MAX_WIDTH``
-beats. The first line that does not (its ``tlast`` comes early, or beat
-number equal to the first line's length arrives without ``tlast`` before
-it, or the first line reaches ``MAX_WIDTH`` beats without ``tlast``) raises
-HDR_LONG_ERROR once for the frame. From that line on the frame stores nothing
-and claims no slot, and the short lines of that line and every later line of
-the frame are merged short alone. A line cut by a start of frame is not a
-length error.
+beats. The first line that does not raises HDR_LONG_ERROR once for the frame:
+its ``tlast`` comes before the first line's length, or its beat number equal
+to the first line's length arrives without an earlier ``tlast``, or the first
+line's beat number ``MAX_WIDTH`` arrives without an earlier ``tlast``. The
+error is raised at that beat. From that line on the frame stores nothing and
+claims no slot, and the short lines of that line and every later line of the
+frame are merged short alone. A line cut by a start of frame is not a length
+error.
 
 Short line ``y`` of a merged short frame, paired with long frame ``L``, is
 matched when all of these hold in the clock of the short line's first beat:
