@@ -5,7 +5,7 @@ package egb_hdr_pkg;
   localparam int unsigned HDR_PIX_W = 2 * PIX_W;
   localparam int unsigned HDR_SEQ_W = 6;
   localparam int unsigned HDR_STORE_DELAY = 3;
-  localparam int unsigned HDR_MERGE_STAGES = 18;
+  localparam int unsigned HDR_MERGE_STAGES = 20;
 
   // line held by a slot
   typedef struct packed {

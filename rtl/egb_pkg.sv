@@ -267,7 +267,7 @@ package egb_pkg;
 
   // hdr merge
   localparam int unsigned HDR_LINES = 16;
-  localparam int unsigned HDR_DELAY = 24;
+  localparam int unsigned HDR_DELAY = 26;
   localparam int unsigned HDR_RATIO_W = 13;
   localparam int unsigned HDR_RATIO_FRAC = 8;
   localparam logic [HDR_RATIO_W-1:0] HDR_RATIO_MIN = 13'h0100;
@@ -276,8 +276,8 @@ package egb_pkg;
   localparam int unsigned HDR_GHOST_W = 14;
   localparam int unsigned HDR_WEIGHT_W = 13;
   localparam logic [HDR_WEIGHT_W-1:0] HDR_WEIGHT_ONE = 13'd4096;
-  localparam int unsigned HDR_LUMA_W = 16;
-  localparam int unsigned HDR_CHROMA_W = 16;
+  localparam int unsigned HDR_LUMA_W = 20;
+  localparam int unsigned HDR_CHROMA_W = 20;
   localparam int unsigned HDR_KNOTS = 65;
   localparam int unsigned HDR_KNOT_W = 24;
 

@@ -81,7 +81,7 @@ a beat with ``tlast``. Beats 2k and 2k + 1 form a pair. A pixel that has no
 partner is lone: beat 2k carries ``tlast``, or the next beat of its stream
 carries ``tuser``.
 
-The merge has a fixed delay ``D`` of 24 clocks. With ``t`` the clock in which
+The merge has a fixed delay ``D`` of 26 clocks. With ``t`` the clock in which
 the beat named below is transferred:
 
 .. list-table::
@@ -214,49 +214,55 @@ HDR_BLEND.SLOPE (unsigned Q4.12) and ``T`` = HDR_GHOST.THRESH:
      - ``wp = max(w0, w1)`` of the pair's two pixels after the ghost rule;
        ``wp = w`` for a lone pixel
    * - merged luma
-     - ``U = round((2^20 * Yl + w * (A - 256 * Yl)) / 2^18)``, unsigned Q14.2,
-       at most 65,472
+     - ``U = round((2^20 * Yl + w * (A - 256 * Yl)) / 2^14)``, unsigned Q14.6,
+       at most 1,047,552
    * - merged chroma
      - ``V = round((2^20 * (Cl - 512) + wp * (B - 256 * (Cl - 512))) /
-       2^18)``, signed Q13.2, from -32,768 to 32,704
+       2^14)``, signed Q13.6, from -524,288 to 523,264
 
 A short pixel without a long pixel takes ``w = 4096`` before the pair weight
-is formed, so its luma is ``A`` rounded to two fraction bits and its chroma
+is formed, so its luma is ``A`` rounded to six fraction bits and its chroma
 offset ``B`` rounded likewise when ``wp`` is 4096. Its ``Yl`` and ``Cl`` do
 not matter. A passed-through pixel skips the arithmetic and leaves as it came.
 
 The tone curve is a gain ``G(U)`` held as 65 knots ``K0`` to ``K64``
 (HDR_CURVE_k.GAIN, unsigned Q8.16). The 64 segments are evenly spaced in the
 piecewise-linear approximation of log2 that floating-point numbers use: four
-segments per octave of ``U``, split at 1, 1.25, 1.5 and 1.75 times each power
-of two. For ``U`` from 1 to 65,535, with ``e = floor(log2(U))`` and the 15-bit
-fraction ``f = (U * 2^(15 - e)) mod 2^15``:
+segments per octave of the merged luma ``Y = U / 64``, split at 1, 1.25, 1.5
+and 1.75 times each power of two, from ``Y`` = 0.25 to 16,384. For ``U``
+from 16 to 1,048,575, with ``e = floor(log2(U))`` (4 to 19) and the 19-bit
+fraction ``f = (U * 2^(19 - e)) mod 2^19``:
 
 ::
 
-  s = 4 * e + floor(f / 2^13)          segment, 0 .. 63
-  t = f mod 2^13                       position in the segment, Q0.13
-  G = round((2^13 * K[s] + t * (K[s+1] - K[s])) / 2^13)    Q8.16
+  s = 4 * (e - 4) + floor(f / 2^17)    segment, 0 .. 63
+  t = f mod 2^17                       position in the segment, Q0.17
+  G = round((2^17 * K[s] + t * (K[s+1] - K[s])) / 2^17)    Q8.16
 
-For ``U`` = 0 the gain is ``K0``. Knot ``k = 4e + m`` therefore sits at
-``U = 2^e * (1 + m / 4)``, and ``K64`` at ``U = 65,536``. The outputs are:
+For ``U`` below 16 the gain is ``K0``. Knot ``k = 4 * (e - 4) + m``
+therefore sits at ``U = 2^e * (1 + m / 4)``, that is at ``Y = 2^(e - 6) *
+(1 + m / 4)``, and ``K64`` at ``Y`` = 16,384. The outputs are:
 
 ::
 
-  Y_out = clamp(round(U * G / 2^18), 0, 1023)
-  C_out = clamp(512 + round(V * (G0 + G1) / 2^19), 0, 1023)
+  Y_out = clamp(round(U * G / 2^22), 0, 1023)
+  C_out = clamp(512 + round(V * (G0 + G1) / 2^23), 0, 1023)
 
 with ``G0`` and ``G1`` the gains of the pair's two pixels, both pixels of a
 pair carrying their own chroma sample with the pair's gain. A lone pixel takes
 ``G1 = G0``. The output beat carries ``Y_out`` in ``tdata[9:0]``, ``C_out`` in
 ``tdata[19:10]`` and zero in ``tdata[23:20]``.
 
-The reset value of each knot is the power law ``G(Y) = (1023 / 128) / sqrt(Y)``
-with ``Y = U / 4``, which maps merged luma 16,384 to 1,023:
+The reset value of each knot is the power law ``G(Y) = (1023 / 128) / sqrt(Y)``,
+which maps merged luma 16,384 to 1,023, at the knot's ``Y_k``:
 
 ::
 
-  K[k] = round(2^16 * 1023 * 2 / (128 * sqrt(U_k)))   U_k = 2^e * (1 + m / 4)
+  K[k] = round(2^16 * 1023 / (128 * sqrt(Y_k)))   Y_k = 2^(j - 2) * (1 + m / 4), k = 4j + m
+
+The merged values keep six fraction bits because the reset curve's gain
+reaches 16 at the dark end, where a coarser ``U`` or ``V`` would move the
+output by more than one code.
 
 The illumination tracker assumes that a lighting step scales every background
 luma by one ratio. That holds after the tone curve when the curve is a power
