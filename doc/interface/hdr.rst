@@ -55,8 +55,9 @@ with each long beat's ``tuser`` and ``tlast``. Dropped frames send nothing.
 The two kinds never overlap in normal operation, because a stored long frame
 and its merged short frame start and end a stagger apart, and dropping the
 first long frame after HDR turns off leaves about a frame period between the
-end of the last merged frame and the first passed-through frame. For
-abnormal streams, a passed-through long frame that starts while a merged
+end of the last merged frame and the first passed-through frame. A merged
+short frame is open from its start of frame to the next short start of frame.
+For abnormal streams, a passed-through long frame that starts while a merged
 short frame is open ends that short frame. Its later beats, from the one
 transferred in the clock of the long start of frame on, are dropped up to
 the next short start of frame, and HDR_SHORT_DROP is raised once.
