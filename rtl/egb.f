@@ -1,4 +1,5 @@
 rtl/egb_pkg.sv
+rtl/egb_hdr_pkg.sv
 rtl/egb_ram_1p.sv
 rtl/egb_fifo.sv
 rtl/egb_reset_sync.sv
@@ -21,4 +22,5 @@ rtl/egb_denoise_mask.sv
 rtl/egb_denoise_mix.sv
 rtl/egb_denoise_out.sv
 rtl/egb_denoise.sv
+rtl/egb_hdr_store.sv
 rtl/egb_top.sv
