@@ -16,5 +16,6 @@ rtl/chk/egb_stats_fork_chk.sv
 rtl/chk/egb_stats_gate_chk.sv
 rtl/chk/egb_mask_fork_chk.sv
 rtl/chk/egb_denoise_chk.sv
+rtl/chk/egb_hdr_store_chk.sv
 rtl/chk/egb_top_chk.sv
 rtl/chk/egb_top_binds.sv

@@ -12,3 +12,7 @@ bind egb_top egb_model_dma_chk u_model_dma_chk (
     .wb_fc_closed(wb_stats_closed),
     .*
 );
+bind egb_hdr_store egb_hdr_store_chk #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .HDR_LINES(HDR_LINES)
+) u_hdr_store_chk (.*);
