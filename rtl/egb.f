@@ -1,5 +1,4 @@
 rtl/egb_pkg.sv
-rtl/egb_hdr_pkg.sv
 rtl/egb_ram_1p.sv
 rtl/egb_fifo.sv
 rtl/egb_reset_sync.sv
@@ -22,6 +21,5 @@ rtl/egb_denoise_mask.sv
 rtl/egb_denoise_mix.sv
 rtl/egb_denoise_out.sv
 rtl/egb_denoise.sv
-rtl/egb_hdr_curve.sv
-rtl/egb_hdr_merge.sv
+-f rtl/hdr.f
 rtl/egb_top.sv
