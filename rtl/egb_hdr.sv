@@ -281,7 +281,7 @@ module egb_hdr
       long_length_error = (long_x == long_width_q) ||
           (long_last_q && (long_x + 1'b1 != long_width_q));
     end else begin
-      long_length_error = !long_last_q && (long_x == X_W'(MAX_WIDTH - 1));
+      long_length_error = (long_x == X_W'(MAX_WIDTH));
     end
   end
 
