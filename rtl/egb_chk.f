@@ -18,5 +18,6 @@ rtl/chk/egb_mask_fork_chk.sv
 rtl/chk/egb_denoise_chk.sv
 rtl/chk/egb_hdr_merge_chk.sv
 rtl/chk/egb_hdr_store_chk.sv
+rtl/chk/egb_hdr_chk.sv
 rtl/chk/egb_top_chk.sv
 rtl/chk/egb_top_binds.sv

@@ -316,7 +316,7 @@ module egb_hdr_chk
       if (width_known) begin
         length_error = (line_x == width_q) || (s_axis_video_tlast && (line_x < width_q - 1'b1));
       end else begin
-        length_error = !s_axis_video_tlast && (line_x == X_W'(MAX_WIDTH - 1));
+        length_error = (line_x == X_W'(MAX_WIDTH));
       end
     end
   end
