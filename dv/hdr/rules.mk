@@ -4,9 +4,9 @@ HDR_PROFILES := normal early modes errors abnormal reset
 # the package constants are shared with the other units, so unused ones are not reported
 .PHONY: lint-hdr test-hdr
 lint-hdr:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module egb_hdr rtl/egb_pkg.sv -f rtl/hdr.f
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module egb_hdr rtl/egb_pkg.sv rtl/egb_ram_1p.sv -f rtl/hdr.f
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --assert --top-module egb_hdr -f dv/hdr/files.f
-	$(SLANG) --top egb_hdr rtl/egb_pkg.sv -f rtl/hdr.f
+	$(SLANG) --top egb_hdr rtl/egb_pkg.sv rtl/egb_ram_1p.sv -f rtl/hdr.f
 	$(SLANG) --top egb_hdr -f dv/hdr/files.f
 
 # the merge unit at MAX_WIDTH 64 with four slots against the testbench's model of the

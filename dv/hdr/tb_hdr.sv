@@ -486,7 +486,7 @@ module tb_hdr;
 
     // the slot that the long beat claims in this clock, if any
     if (long_beat.valid && long_mode == MODE_STORE && !long_error) begin
-      if (long_width < 0) length_error = !long_beat.last && long_x == Width - 1;
+      if (long_width < 0) length_error = long_x == Width;
       else length_error = long_x == long_width || (long_beat.last && long_x < long_width - 1);
       if (!length_error && long_x == 0) claim_slot = next_slot;
       if (claim_slot >= 0 && long_y == 0) frame_first_slot[long_frame] = claim_slot;

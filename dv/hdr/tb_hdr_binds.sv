@@ -10,3 +10,7 @@ bind egb_hdr egb_hdr_chk #(
     .*
 );
 bind egb_hdr_merge egb_hdr_merge_chk u_hdr_merge_chk (.*);
+bind egb_hdr_store egb_hdr_store_chk #(
+    .MAX_WIDTH(MAX_WIDTH),
+    .HDR_LINES(HDR_LINES)
+) u_hdr_store_chk (.*);
