@@ -554,7 +554,7 @@ assembly holds an even beat until its partner arrives, and a flush sends the
 held beat alone. A lone pixel with ``tlast`` enters the datapath one clock
 after its beat, so that it leaves in the first pixel's slot at its time, and
 it can never meet the cut pixel that its own start of frame sends in the same
-clock. Each entry leaves the datapath 18 clocks later, its first pixel goes
+clock. Each entry leaves the datapath 20 clocks later, its first pixel goes
 to the output register, and the second pixel of a pair follows a clock later
 from a holding register. Beside the datapath travel the beats' ``tuser`` and
 ``tlast``, the frame's mark, the lone flag and the upper four data bits of
@@ -573,11 +573,11 @@ passed-through beats, so these leave as they came.
    * - pair register into the datapath
      - 1
    * - datapath (``HDR_MERGE_STAGES``)
-     - 18
+     - 20
    * - output register
      - 1
    * - total, the named beat to the output (``HDR_DELAY``)
-     - 24
+     - 26
 
 Events
 ~~~~~~
@@ -596,7 +596,7 @@ Events
        ends a merged short frame in the clock of a short start of frame that
        is dropped causes two drops, and the second is raised a clock later
    * - HDR_LONG_ERROR
-     - two clocks after the beat that breaks the length rule
+     - two clocks after the beat at which the length rule is broken
    * - HDR_MISS
      - five clocks after the first short beat of the line without a long
        pixel, from the store's answer
