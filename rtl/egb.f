@@ -6,6 +6,7 @@ rtl/egb_reset_sync.sv
 -f rtl/dma.f
 -f rtl/engine.f
 -f rtl/tracker.f
+-f rtl/hdr.f
 -f rtl/fc.f
 -f rtl/shadow.f
 -f rtl/morph.f
@@ -21,5 +22,4 @@ rtl/egb_denoise_mask.sv
 rtl/egb_denoise_mix.sv
 rtl/egb_denoise_out.sv
 rtl/egb_denoise.sv
--f rtl/hdr.f
 rtl/egb_top.sv
