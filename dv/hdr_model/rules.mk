@@ -14,12 +14,20 @@ $(HDR_MODEL_BUILD)/hdr_rounding: dv/hdr_model/hdr_rounding.cpp dv/model/egb_hdr_
 	$(CXX) $(HDR_MODEL_CFLAGS) -o $@ dv/hdr_model/hdr_rounding.cpp dv/model/egb_hdr_double.cpp \
 	  $(HDR_ARITH_SOURCES)
 
+$(HDR_MODEL_BUILD)/tb_hdr_model: dv/hdr_model/tb_hdr_model.cpp dv/top/model/egb_hdr_model.cpp \
+    $(HDR_ARITH_SOURCES) $(HDR_MODEL_HEADERS)
+	mkdir -p $(HDR_MODEL_BUILD)
+	$(CXX) $(HDR_MODEL_CFLAGS) -o $@ dv/hdr_model/tb_hdr_model.cpp dv/top/model/egb_hdr_model.cpp \
+	  $(HDR_ARITH_SOURCES)
+
 # every part runs even when an earlier one fails
 .PHONY: test-hdr-model
-test-hdr-model: $(HDR_MODEL_BUILD)/hdr_arith_check $(HDR_MODEL_BUILD)/hdr_rounding
+test-hdr-model: $(HDR_MODEL_BUILD)/hdr_arith_check $(HDR_MODEL_BUILD)/hdr_rounding \
+    $(HDR_MODEL_BUILD)/tb_hdr_model
 	status=0; \
 	$(HDR_MODEL_BUILD)/hdr_arith_check || status=1; \
 	$(HDR_MODEL_BUILD)/hdr_rounding --known dv/hdr_model/KNOWN_FAILING || status=1; \
+	$(HDR_MODEL_BUILD)/tb_hdr_model || status=1; \
 	exit $$status
 
 TEST_TARGETS += test-hdr-model
