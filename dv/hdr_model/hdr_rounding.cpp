@@ -15,7 +15,8 @@
 // the integer merge against the real-valued merge over every long luma and a
 // sweep of short luma and chroma: each output within 1 LSB of the real value
 // and the mean error within 0.05 LSB, for every settings row and channel. A row
-// listed in the known-failing file is excused the 1 LSB bound only.
+// listed in the known-failing file is excused the 1 LSB bound only. The abs
+// columns give the mean absolute error.
 namespace {
 
 constexpr double kMaxError = 1.0;
@@ -199,7 +200,7 @@ int main(int argc, char** argv) {
   Channel all_luma;
   Channel all_chroma;
   std::printf("%-44s %9s %8s %8s %8s %6s %8s %8s %8s %6s\n", "settings", "outputs", "Y worst",
-              "Y mean", "Y |mean|", "Y >1", "C worst", "C mean", "C |mean|", "C >1");
+              "Y mean", "Y abs", "Y >1", "C worst", "C mean", "C abs", "C >1");
   for (const Row& item : rows) {
     Channel luma;
     Channel chroma;
