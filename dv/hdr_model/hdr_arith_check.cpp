@@ -73,36 +73,41 @@ int main() {
   // tone curve of the reset settings
   egb::HdrSettings reset;
   equal("gain U=0", egb::hdr_gain(reset.curve, 0), 0x0FFC00);
-  equal("gain U=1", egb::hdr_gain(reset.curve, 1), 0x0FFC00);
-  equal("gain U=64", egb::hdr_gain(reset.curve, 64), 0x01FF80);
-  // U=400: e=8, f=18432, s=34, t=2048, 53458 + round(-991.5)
-  equal("gain U=400", egb::hdr_gain(reset.curve, 400), 52466);
-  // U=65472: e=15, s=63, t=8128, 4375 + round(-280.79)
-  equal("gain U=65472", egb::hdr_gain(reset.curve, 65472), 4094);
+  equal("gain U=15", egb::hdr_gain(reset.curve, 15), 0x0FFC00);
+  equal("gain U=16", egb::hdr_gain(reset.curve, 16), 0x0FFC00);
+  // U=17: e=4, f=32768, s=0, t=32768, 1047552 + round(-110593 / 4)
+  equal("gain U=17", egb::hdr_gain(reset.curve, 17), 1019904);
+  // U=21: e=4, f=163840, s=1, t=32768, 936959 + round(-81636 / 4)
+  equal("gain U=21", egb::hdr_gain(reset.curve, 21), 916550);
+  equal("gain U=1024", egb::hdr_gain(reset.curve, 1024), 0x01FF80);
+  // U=6400: e=12, f=294912, s=34, t=32768, 53458 + round(-991.5)
+  equal("gain U=6400", egb::hdr_gain(reset.curve, 6400), 52466);
+  // U=1047552: e=19, f=523264, s=63, t=130048, 4375 + round(-280.79)
+  equal("gain U=1047552", egb::hdr_gain(reset.curve, 1047552), 4094);
 
-  // dark pair below the knee: w=0, U=400, V=352, Y=round(80.057), C=512+round(70.45)
+  // dark pair below the knee: w=0, U=6400, V=5632, Y=round(80.057), C=512+round(70.45)
   {
     egb::HdrPixel pair[2] = {pixel(6, 600, 100, 600, true), pixel(6, 600, 100, 600, true)};
     uint32_t out[2];
     egb::HdrTrace trace[2];
     egb::hdr_merge_pair(reset, pair, 2, out, trace);
     equal("dark w", trace[0].weight, 0);
-    equal("dark U", trace[0].luma, 400);
-    equal("dark V", trace[0].chroma, 352);
+    equal("dark U", trace[0].luma, 6400);
+    equal("dark V", trace[0].chroma, 5632);
     equal("dark Y", out[0] & 0x3FF, 80);
     equal("dark C", out[0] >> 10, 582);
     equal("dark pixel 1", out[1], out[0]);
   }
 
-  // lone short pixel without a long pixel: U=A/64=64, V=B/64, G=K24
+  // lone short pixel without a long pixel: U=A/16=1024, V=B/16, G=K24
   {
     egb::HdrPixel lone = pixel(1, 520, 999, 3, false);
     uint32_t out = 0;
     egb::HdrTrace trace;
     egb::hdr_merge_pair(reset, &lone, 1, &out, &trace);
     equal("alone w", trace.weight, 4096);
-    equal("alone U", trace.luma, 64);
-    equal("alone V", trace.chroma, 512);
+    equal("alone U", trace.luma, 1024);
+    equal("alone V", trace.chroma, 8192);
     equal("alone Y", out & 0x3FF, 32);
     equal("alone C", out >> 10, 768);
     lone.short_c = 600;
@@ -110,7 +115,24 @@ int main() {
     equal("alone C clamp", out >> 10, 1023);
   }
 
-  // blend at R=16.5: w=2112, U=3204+83.53125, pair weight from the bright pixel
+  // dark short alone at R=0x123: A=873, U=round(218.25), e=7, f=368640, s=14,
+  // t=106496, G=302402 + round(-22432 * 0.8125), Y=round(14.77), V=-873,
+  // C=512+round(-59.15)
+  {
+    egb::HdrSettings fine = reset;
+    fine.ratio = 0x123;
+    egb::HdrPixel lone = pixel(3, 500, 0, 0, false);
+    uint32_t out = 0;
+    egb::HdrTrace trace;
+    egb::hdr_merge_pair(fine, &lone, 1, &out, &trace);
+    equal("fine U", trace.luma, 218);
+    equal("fine V", trace.chroma, -873);
+    equal("fine G", trace.gain, 284176);
+    equal("fine Y", out & 0x3FF, 15);
+    equal("fine C", out >> 10, 453);
+  }
+
+  // blend at R=16.5: w=2112, U=round(52600.5) to even, pair weight from the bright pixel
   {
     egb::HdrSettings blend = reset;
     blend.ratio = 0x1080;
@@ -121,11 +143,19 @@ int main() {
     equal("blend w0", trace[0].weight, 2112);
     equal("blend w1", trace[1].weight, 4096);
     equal("blend wp", trace[0].pair_weight, 4096);
-    equal("blend U0", trace[0].luma, 3288);
-    equal("blend V0", trace[0].chroma, 12408);
-    // pixel 1: w=4096, U=60*4224/64=3960, V=(400-512)*4224/64=-7392
-    equal("blend U1", trace[1].luma, 3960);
-    equal("blend V1", trace[1].chroma, -7392);
+    equal("blend U0", trace[0].luma, 52600);
+    equal("blend V0", trace[0].chroma, 198528);
+    // pixel 1: w=4096, U=60*4224/4=63360, V=(400-512)*4224/4=-118272
+    equal("blend U1", trace[1].luma, 63360);
+    equal("blend V1", trace[1].chroma, -118272);
+    // G0: e=15, s=46, t=55168, 18900 + round(-590.10); G1: s=47, t=96256, 17498 + round(-829.84)
+    equal("blend G0", trace[0].gain, 18310);
+    equal("blend G1", trace[1].gain, 16668);
+    // Y0=round(229.62), Y1=round(251.79), C0 clamps, C1=512+round(-493.16)
+    equal("blend Y0", out[0] & 0x3FF, 230);
+    equal("blend Y1", out[1] & 0x3FF, 252);
+    equal("blend C0", out[0] >> 10, 1023);
+    equal("blend C1", out[1] >> 10, 19);
   }
 
   // ghost: |256 * 801 - 30 * 4096| = 82176 > 65536 turns w=2112 into 4096
@@ -135,7 +165,7 @@ int main() {
     egb::HdrTrace trace;
     egb::hdr_merge_pair(reset, &ghost, 1, &out, &trace);
     equal("ghost w", trace.weight, 4096);
-    equal("ghost U", trace.luma, 1920);
+    equal("ghost U", trace.luma, 30720);
     ghost.short_y = 40;
     egb::hdr_merge_pair(reset, &ghost, 1, &out, &trace);
     equal("no ghost w", trace.weight, 2112);

@@ -13,15 +13,15 @@ int64_t hdr_round_shift(__int128 value, int shift) {
 }
 
 uint32_t hdr_gain(const uint32_t curve[65], uint32_t luma) {
-  if (luma == 0) return curve[0];
+  if (luma < 16) return curve[0];
   int exponent = 31 - __builtin_clz(luma);
-  uint32_t fraction = (luma << (15 - exponent)) & 0x7FFF;
-  int segment = 4 * exponent + static_cast<int>(fraction >> 13);
-  int64_t position = fraction & 0x1FFF;
+  uint32_t fraction = (luma << (19 - exponent)) & 0x7FFFF;
+  int segment = 4 * (exponent - 4) + static_cast<int>(fraction >> 17);
+  int64_t position = fraction & 0x1FFFF;
   int64_t low = curve[segment];
   int64_t high = curve[segment + 1];
-  __int128 value = (low << 13) + position * (high - low);
-  return static_cast<uint32_t>(hdr_round_shift(value, 13));
+  __int128 value = (static_cast<__int128>(low) << 17) + position * (high - low);
+  return static_cast<uint32_t>(hdr_round_shift(value, 17));
 }
 
 void hdr_merge_pair(const HdrSettings& s, const HdrPixel* pixels, int count, uint32_t* out,
@@ -65,16 +65,16 @@ void hdr_merge_pair(const HdrSettings& s, const HdrPixel* pixels, int count, uin
                  static_cast<__int128>(weight[index]) * (scaled_luma[index] - 256 * long_y);
     __int128 v = (static_cast<__int128>(long_c) << 20) +
                  static_cast<__int128>(pair_weight) * (scaled_chroma[index] - 256 * long_c);
-    luma[index] = hdr_round_shift(u, 18);
-    chroma[index] = hdr_round_shift(v, 18);
+    luma[index] = hdr_round_shift(u, 14);
+    chroma[index] = hdr_round_shift(v, 14);
     gain[index] = hdr_gain(s.curve, static_cast<uint32_t>(luma[index]));
   }
   int64_t gain_sum = count == 2 ? gain[0] + gain[1] : 2 * gain[0];
 
   // tone curve and packing
   for (int index = 0; index < count; index++) {
-    int64_t y = hdr_round_shift(static_cast<__int128>(luma[index]) * gain[index], 18);
-    int64_t c = 512 + hdr_round_shift(static_cast<__int128>(chroma[index]) * gain_sum, 19);
+    int64_t y = hdr_round_shift(static_cast<__int128>(luma[index]) * gain[index], 22);
+    int64_t c = 512 + hdr_round_shift(static_cast<__int128>(chroma[index]) * gain_sum, 23);
     y = y < 0 ? 0 : (y > 1023 ? 1023 : y);
     c = c < 0 ? 0 : (c > 1023 ? 1023 : c);
     out[index] = static_cast<uint32_t>(y) | (static_cast<uint32_t>(c) << 10);

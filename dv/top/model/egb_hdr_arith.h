@@ -11,9 +11,9 @@ constexpr uint32_t kHdrWeightOne = 4096;
 constexpr uint32_t kHdrRatioMin = 0x100;
 constexpr uint32_t kHdrRatioMax = 0x1000;
 
-// K[k] = round(1047552 / sqrt(U_k)) with U_k = 2^e * (4 + m) / 4, decided by
-// comparing squares so that no real rounding can flip a knot. Inline, so that
-// the register model needs no other source file.
+// K[k] = round(523776 / sqrt(Y_k)) with Y_k = 2^j * (4 + m) / 16, k = 4j + m,
+// decided by comparing squares so that no real rounding can flip a knot.
+// Inline, so that the register model needs no other source file.
 inline void hdr_reset_curve(uint32_t curve[65]) {
   const __int128 scale = static_cast<__int128>(1) << 16;
   const __int128 numerator = scale * 1023 * 2 / 128;
@@ -60,8 +60,8 @@ struct HdrPixel {
 struct HdrTrace {
   uint32_t weight = 0;       // w after the ghost rule, Q1.12
   uint32_t pair_weight = 0;  // wp, Q1.12
-  uint32_t luma = 0;         // U, Q14.2
-  int32_t chroma = 0;        // V, signed Q13.2
+  uint32_t luma = 0;         // U, Q14.6
+  int32_t chroma = 0;        // V, signed Q13.6
   uint32_t gain = 0;         // G(U), Q8.16
 };
 
