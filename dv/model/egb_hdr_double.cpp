@@ -5,15 +5,15 @@
 
 namespace egb {
 
-// four linear segments per octave of U, the gain held flat below U = 1
+// four linear segments per octave of Y from 0.25, the gain held flat below
 double hdr_double_gain(const uint32_t curve[65], double luma) {
-  if (luma < 1.0) return curve[0];
+  if (luma < 0.25) return curve[0];
   int exponent = 0;
   double mantissa = std::frexp(luma, &exponent);
   exponent -= 1;
   double quarters = (2.0 * mantissa - 1.0) * 4.0;
   int step = static_cast<int>(std::floor(quarters));
-  int segment = 4 * exponent + step;
+  int segment = 4 * (exponent + 2) + step;
   double position = quarters - step;
   if (segment >= kHdrKnots - 1) return curve[kHdrKnots - 1];
   double low = curve[segment];
@@ -53,16 +53,16 @@ void hdr_double_merge(const HdrSettings& s, const HdrPixel* pixels, int count, H
     double chroma = long_c + pair_weight * (short_c - long_c);
     out[index].weight = weight[index];
     out[index].pair_weight = pair_weight;
-    out[index].luma = 4.0 * luma;
-    out[index].chroma = 4.0 * chroma;
-    gain[index] = hdr_double_gain(s.curve, out[index].luma);
+    out[index].luma = 64.0 * luma;
+    out[index].chroma = 64.0 * chroma;
+    gain[index] = hdr_double_gain(s.curve, luma);
     out[index].gain = gain[index];
   }
   double gain_sum = count == 2 ? gain[0] + gain[1] : 2.0 * gain[0];
 
   for (int index = 0; index < count; index++) {
-    double y = out[index].luma * gain[index] / 262144.0;
-    double c = 512.0 + out[index].chroma * gain_sum / 524288.0;
+    double y = out[index].luma * gain[index] / 4194304.0;
+    double c = 512.0 + out[index].chroma * gain_sum / 8388608.0;
     out[index].out_y = std::min(std::max(y, 0.0), 1023.0);
     out[index].out_c = std::min(std::max(c, 0.0), 1023.0);
   }

@@ -17,6 +17,7 @@ struct HdrDoubleOut {
   double out_c = 0.0;
 };
 
+// luma is the merged luma Y in codes, not U
 double hdr_double_gain(const uint32_t curve[65], double luma);
 
 void hdr_double_merge(const HdrSettings& s, const HdrPixel* pixels, int count, HdrDoubleOut* out);
