@@ -92,8 +92,8 @@ void measure(const egb::HdrSettings& s, const egb::HdrPixel* pixels, int count, 
                  trace[index].pair_weight == real[index].pair_weight * egb::kHdrWeightOne &&
                  std::fabs(trace[index].luma - real[index].luma) <= 0.5 &&
                  std::fabs(trace[index].chroma - real[index].chroma) <= 0.5 &&
-                 std::fabs(trace[index].gain - egb::hdr_double_gain(s.curve, trace[index].luma)) <=
-                     0.5;
+                 std::fabs(trace[index].gain -
+                           egb::hdr_double_gain(s.curve, trace[index].luma / 64.0)) <= 0.5;
     if (!steps && step_errors++ < 5) {
       std::printf("  FAIL steps disagree at %s\n", describe(pixels, count, index).c_str());
     }
@@ -147,11 +147,11 @@ void sweep(const egb::HdrSettings& s, Channel& luma, Channel& chroma) {
   }
 }
 
-// a power law with another exponent than the reset curve, Y^0.45 scaled to 1023 at U = 16384
+// a power law with another exponent than the reset curve, Y^0.45 scaled to 1023 at Y = 4096
 void gamma_curve(uint32_t curve[65]) {
   for (int knot = 0; knot < egb::kHdrKnots; knot++) {
-    double u = std::ldexp(1.0 + (knot % 4) / 4.0, knot / 4);
-    double gain = 1023.0 * std::pow(u / 16384.0, 0.45) / (u / 4.0);
+    double luma = std::ldexp(1.0 + (knot % 4) / 4.0, knot / 4 - 2);
+    double gain = 1023.0 * std::pow(luma / 4096.0, 0.45) / luma;
     curve[knot] = static_cast<uint32_t>(std::lround(gain * 65536.0)) & 0xFFFFFF;
   }
 }
