@@ -146,13 +146,22 @@ void HdrModel::long_beat(uint64_t cycle, const HdrBeat& beat, const HdrConfig& s
 
 void HdrModel::store(uint64_t cycle, const HdrBeat& beat) {
   LongFrame& frame = frames_.at(long_frame_);
-  if (frame.error) return;
+
+  // The error line keeps its slot, and its tlast still marks the slot ended,
+  // so that only the error line rule keeps a short line from matching it.
+  if (frame.error) {
+    if (beat.last && long_y_ == frame.error_line) {
+      slots_[long_slot_].ended = true;
+      slots_[long_slot_].ended_cycle = cycle;
+    }
+    return;
+  }
   if (long_x_ == 0) claim(long_frame_, long_y_);
 
   // length rule
   bool error = false;
   if (long_y_ == 0) {
-    error = !beat.last && long_x_ + 1 >= max_width_;
+    error = long_x_ >= max_width_;
   } else {
     error = long_x_ >= frame.first_length || (beat.last && long_x_ + 1 < frame.first_length);
   }
@@ -160,6 +169,10 @@ void HdrModel::store(uint64_t cycle, const HdrBeat& beat) {
     events[kHdrLongError]++;
     frame.error = true;
     frame.error_line = long_y_;
+    if (beat.last) {
+      slots_[long_slot_].ended = true;
+      slots_[long_slot_].ended_cycle = cycle;
+    }
     return;
   }
 

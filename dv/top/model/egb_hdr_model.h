@@ -47,7 +47,7 @@ struct HdrConfig {
 // the HDR merge as a clock-ordered transaction model
 class HdrModel {
  public:
-  static constexpr int kDelay = 24;
+  static constexpr int kDelay = 26;
 
   explicit HdrModel(int lines = 16, uint32_t max_width = 3840);
 
