@@ -533,8 +533,8 @@ void long_line_errors() {
   run.check();
 }
 
-// the first line of a frame running to MAX_WIDTH beats without tlast, with a
-// MAX_WIDTH of 4: nothing of the frame is matched
+// with a MAX_WIDTH of 4 the first line's fifth beat (beat number 4) arrives
+// without an earlier tlast: nothing of the frame is matched
 void first_line_too_long() {
   Scenario run("first long line reaching MAX_WIDTH", 16, 4);
   HdrSettings reset;
@@ -548,6 +548,159 @@ void first_line_too_long() {
   run.expect_merged(29 + kD, reset,
                     {{short_data(0, 1, 0), nullptr}, {short_data(0, 1, 1), nullptr}}, kLastPair);
   run.expect_events(1, 2, 1, 0, 0, 0, 1);
+  run.run();
+  run.check();
+}
+
+// MAX_WIDTH of 4: a first line of exactly four beats with tlast is stored, and
+// one of four beats without tlast, cut by the next long start of frame, is no
+// length error but leaves its slot not ended, so its short line misses
+void first_line_at_max_width() {
+  Scenario run("first long line of exactly MAX_WIDTH", 16, 4);
+  HdrSettings reset;
+  run.long_line(0, 0, {10, 11, 12, 13}, true);
+  run.long_line(0, 1, {20, 21, 22, 23}, false);
+  run.short_line(0, 0, {16, 17, 18, 19}, true);
+  run.short_line(0, 1, {26, 27, 28, 29}, false);
+  for (uint64_t x = 0; x < 4; x++) run.long_beat(60 + x, long_data(1, 0, x), x == 0, false);
+  run.short_line(1, 0, {66, 67, 68, 69}, true);
+  run.long_line(2, 0, {110, 111, 112, 113}, true);
+  run.short_line(2, 0, {116, 117, 118, 119}, true);
+
+  uint32_t l[2][4];
+  uint32_t n[4];
+  for (int x = 0; x < 4; x++) {
+    l[0][x] = long_data(0, 0, x);
+    l[1][x] = long_data(0, 1, x);
+    n[x] = long_data(2, 0, x);
+  }
+  run.expect_merged(17 + kD, reset,
+                    {{short_data(0, 0, 0), &l[0][0]}, {short_data(0, 0, 1), &l[0][1]}}, kFirstPair);
+  run.expect_merged(19 + kD, reset,
+                    {{short_data(0, 0, 2), &l[0][2]}, {short_data(0, 0, 3), &l[0][3]}}, kLastPair);
+  run.expect_merged(27 + kD, reset,
+                    {{short_data(0, 1, 0), &l[1][0]}, {short_data(0, 1, 1), &l[1][1]}}, kPair);
+  run.expect_merged(29 + kD, reset,
+                    {{short_data(0, 1, 2), &l[1][2]}, {short_data(0, 1, 3), &l[1][3]}}, kLastPair);
+  run.expect_merged(67 + kD, reset,
+                    {{short_data(1, 0, 0), nullptr}, {short_data(1, 0, 1), nullptr}}, kFirstPair);
+  run.expect_merged(69 + kD, reset,
+                    {{short_data(1, 0, 2), nullptr}, {short_data(1, 0, 3), nullptr}}, kLastPair);
+  run.expect_merged(117 + kD, reset,
+                    {{short_data(2, 0, 0), &n[0]}, {short_data(2, 0, 1), &n[1]}}, kFirstPair);
+  run.expect_merged(119 + kD, reset,
+                    {{short_data(2, 0, 2), &n[2]}, {short_data(2, 0, 3), &n[3]}}, kLastPair);
+  run.expect_events(3, 1, 0, 0, 0, 0, 3);
+  run.run();
+  run.check();
+}
+
+// Two slots, width 4. Line 1 of the first long frame ends early and line 1 of
+// the second runs one beat long; both error lines keep their slots, ended by
+// their tlast before their short lines start, so only the error line rule
+// leaves those short lines without long pixels. The second frame's claim of
+// slot 1 finds the first frame's error line unmatched (HDR_UNMERGED).
+void error_line_slot_ended() {
+  Scenario run("ended slots of length error lines, two slots", 2);
+  HdrSettings reset;
+  run.long_line(0, 0, {10, 11, 12, 13}, true);
+  run.long_line(0, 1, {20, 21}, false);
+  run.long_line(0, 2, {30, 31, 32, 33}, false);
+  run.long_line(1, 0, {50, 51, 52, 53}, true);
+  run.long_line(1, 1, {60, 61, 62, 63, 64}, false);
+  run.short_line(0, 0, {15, 16, 17, 18}, true);
+  run.short_line(0, 1, {25, 26, 27, 28}, false);
+  run.short_line(0, 2, {35, 36, 37, 38}, false);
+  run.short_line(1, 0, {55, 56, 57, 58}, true);
+  run.short_line(1, 1, {66, 67, 68, 69}, false);
+
+  uint32_t l[4];
+  uint32_t m[4];
+  for (int x = 0; x < 4; x++) {
+    l[x] = long_data(0, 0, x);
+    m[x] = long_data(1, 0, x);
+  }
+  run.expect_merged(16 + kD, reset,
+                    {{short_data(0, 0, 0), &l[0]}, {short_data(0, 0, 1), &l[1]}}, kFirstPair);
+  run.expect_merged(18 + kD, reset,
+                    {{short_data(0, 0, 2), &l[2]}, {short_data(0, 0, 3), &l[3]}}, kLastPair);
+  for (int line = 1; line < 3; line++) {
+    uint64_t start = 15 + 10 * line;
+    run.expect_merged(start + 1 + kD, reset,
+                      {{short_data(0, line, 0), nullptr}, {short_data(0, line, 1), nullptr}},
+                      kPair);
+    run.expect_merged(start + 3 + kD, reset,
+                      {{short_data(0, line, 2), nullptr}, {short_data(0, line, 3), nullptr}},
+                      kLastPair);
+  }
+  run.expect_merged(56 + kD, reset,
+                    {{short_data(1, 0, 0), &m[0]}, {short_data(1, 0, 1), &m[1]}}, kFirstPair);
+  run.expect_merged(58 + kD, reset,
+                    {{short_data(1, 0, 2), &m[2]}, {short_data(1, 0, 3), &m[3]}}, kLastPair);
+  run.expect_merged(67 + kD, reset,
+                    {{short_data(1, 1, 0), nullptr}, {short_data(1, 1, 1), nullptr}}, kPair);
+  run.expect_merged(69 + kD, reset,
+                    {{short_data(1, 1, 2), nullptr}, {short_data(1, 1, 3), nullptr}}, kLastPair);
+  run.expect_events(2, 3, 2, 1, 0, 0, 2);
+  run.run();
+  run.check();
+}
+
+// A stored frame of 16 lines fills the ring, HDR stays off for 127 long frames
+// (the first dropped, the rest passed through), and the next stored frame is
+// the 128th long frame after it. That frame stores lines 0 and 1, its line 2 is
+// cut by the next long start of frame, and the next frame's line 0 takes slot
+// 3. Short lines 4 and 5 then find lines 4 and 5 of the first stored frame in
+// their slots, whose number differs because only stored frames are counted:
+// they miss, as do lines 2 and 3. No short frame comes while HDR is off, so the
+// first passed-through frame ends the open merged short frame (HDR_SHORT_DROP).
+void stored_frames_apart() {
+  Scenario run("stored frames 128 long frames apart");
+  HdrSettings reset;
+  uint32_t first[16][2];
+  for (int line = 0; line < 16; line++) {
+    uint64_t start = 10 + 4 * line;
+    run.long_line(0, line, {start, start + 1}, line == 0);
+    run.short_line(0, line, {start + 3, start + 4}, line == 0);
+    for (int x = 0; x < 2; x++) first[line][x] = long_data(0, line, x);
+  }
+  for (int line = 0; line < 16; line++) {
+    uint64_t second = 14 + 4 * line;
+    run.expect_merged(second + kD, reset,
+                      {{short_data(0, line, 0), &first[line][0]},
+                       {short_data(0, line, 1), &first[line][1]}},
+                      {{line == 0, false}, {false, true}});
+  }
+
+  run.change(80, [](HdrConfig& cfg) { cfg.enable = false; });
+  for (uint32_t frame = 1; frame < 128; frame++) {
+    uint64_t start = 100 + 10 * (frame - 1);
+    uint32_t data = 0x300000 | (frame << 4);
+    run.long_beat(start, data, true, false);
+    run.long_beat(start + 1, data | 1, false, true);
+    if (frame > 1) {
+      run.expect_passed(start + 1 + kD, data, true, false);
+      run.expect_passed(start + 2 + kD, data | 1, false, true);
+    }
+  }
+
+  run.change(1380, [](HdrConfig& cfg) { cfg.enable = true; });
+  run.long_line(1, 0, {1400, 1401}, true);
+  run.long_line(1, 1, {1404, 1405}, false);
+  run.long_beat(1408, long_data(1, 2, 0), false, false);
+  run.long_line(2, 0, {1412, 1413}, true);
+  uint32_t again[2][2] = {{long_data(1, 0, 0), long_data(1, 0, 1)},
+                          {long_data(1, 1, 0), long_data(1, 1, 1)}};
+  for (int line = 0; line < 6; line++) {
+    uint64_t start = 1403 + 4 * line;
+    run.short_line(1, line, {start, start + 1}, line == 0);
+    const uint32_t* a = line < 2 ? &again[line][0] : nullptr;
+    const uint32_t* b = line < 2 ? &again[line][1] : nullptr;
+    run.expect_merged(start + 1 + kD, reset,
+                      {{short_data(1, line, 0), a}, {short_data(1, line, 1), b}},
+                      {{line == 0, false}, {false, true}});
+  }
+  run.expect_events(130, 4, 0, 0, 1, 1, 130);
   run.run();
   run.check();
 }
@@ -745,6 +898,9 @@ int main() {
   hdr_on_mid_frame();
   long_line_errors();
   first_line_too_long();
+  first_line_at_max_width();
+  error_line_slot_ended();
+  stored_frames_apart();
   hold_at_long_start();
   claim_during_short_line();
   tags_and_repeats();
