@@ -6,6 +6,7 @@ rtl/egb_reset_sync.sv
 -f rtl/dma.f
 -f rtl/engine.f
 -f rtl/tracker.f
+-f rtl/hdr.f
 -f rtl/fc.f
 -f rtl/shadow.f
 -f rtl/morph.f
