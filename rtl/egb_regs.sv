@@ -198,6 +198,9 @@ module egb_regs
   logic request_in_hdr_counters;
   logic [$clog2(HDR_KNOTS)-1:0] request_knot;
   logic request_in_curve;
+  // both read at an index of full span, so no read passes the end of an array
+  logic [7:0][ERROR_COUNT_W-1:0] hdr_count_words;
+  logic [2**$clog2(HDR_KNOTS)-1:0][HDR_KNOT_W-1:0] curve_words;
 
   assign event_pulse = regs_events;
 
@@ -270,6 +273,9 @@ module egb_regs
   end
 
   // read multiplexer
+  assign hdr_count_words = $bits(hdr_count_words)'(error_count_q[ERROR_COUNTERS-1:FC_COUNTERS]);
+  assign curve_words = $bits(curve_words)'(hdr_shadow_q.curve);
+
   always_comb begin
     read_word = '0;
     read_hit  = 1'b1;
@@ -347,9 +353,9 @@ module egb_regs
         if (request_in_counters) begin
           read_word[ERROR_COUNT_W-1:0] = error_count_q[request_counter];
         end else if (request_in_hdr_counters) begin
-          read_word[ERROR_COUNT_W-1:0] = error_count_q[4'(FC_COUNTERS)+4'(request_counter)];
+          read_word[ERROR_COUNT_W-1:0] = hdr_count_words[request_counter];
         end else if (request_in_curve) begin
-          read_word[HDR_KNOT_W-1:0] = hdr_shadow_q.curve[request_knot];
+          read_word[HDR_KNOT_W-1:0] = curve_words[request_knot];
         end else if (request_in_zone_counts) begin
           read_word = zone_count_q[request_count_zone];
         end else if (request_in_zones && (request_zone_reg == ZONE_REG_X)) begin
