@@ -1,11 +1,12 @@
 module egb_top
   import egb_pkg::*;
 #(
-    // the integration name of the parameter matches the package constant it defaults to
+    // MAX_WIDTH and HDR_LINES keep the names of the package constants they default to
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned MAX_WIDTH = egb_pkg::MAX_WIDTH,
+    parameter int unsigned FETCH_OUTSTANDING = 8,
+    parameter int unsigned HDR_LINES = egb_pkg::HDR_LINES
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned FETCH_OUTSTANDING = 8
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -14,6 +15,11 @@ module egb_top
     input  logic [   AXIS_DATA_W-1:0] s_axis_video_tdata,
     input  logic                      s_axis_video_tuser,
     input  logic                      s_axis_video_tlast,
+    input  logic                      s_axis_short_tvalid,
+    output logic                      s_axis_short_tready,
+    input  logic [   AXIS_DATA_W-1:0] s_axis_short_tdata,
+    input  logic                      s_axis_short_tuser,
+    input  logic                      s_axis_short_tlast,
     output logic                      m_axis_video_tvalid,
     input  logic                      m_axis_video_tready,
     output logic [   AXIS_DATA_W-1:0] m_axis_video_tdata,
@@ -97,8 +103,22 @@ module egb_top
   // register file
   logic fc_regs_commit;
   egb_cfg_t regs_cfg;
+  egb_hdr_cfg_t regs_hdr_cfg;
+  logic regs_hold;
   egb_events_t regs_events;
   logic [GAIN_W-1:0] trk_regs_gain;
+
+  // hdr merge
+  logic hdr_fc_valid;
+  logic [AXIS_DATA_W-1:0] hdr_fc_data;
+  logic hdr_fc_user;
+  logic hdr_fc_last;
+  logic hdr_fc_merged;
+  egb_hdr_events_t hdr_regs_events;
+  // the merge does not wait for it, only the bound checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fc_hdr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // frame controller
   egb_snap_t [1:0] fc_snap;
@@ -219,6 +239,7 @@ module egb_top
     regs_events.read_error = eng_regs_read_error;
     regs_events.write_error = wb_regs_write_error;
     regs_events.mask_error = stats_regs_mask_error;
+    regs_events.hdr = hdr_regs_events;
   end
 
   egb_regs u_regs (
@@ -237,6 +258,8 @@ module egb_top
       .irq                  (irq),
       .fc_regs_commit       (fc_regs_commit),
       .regs_cfg             (regs_cfg),
+      .regs_hdr_cfg         (regs_hdr_cfg),
+      .regs_hold            (regs_hold),
       .regs_events          (regs_events),
       .trk_regs_gain        (trk_regs_gain),
       .stats_regs_zone_valid(stats_regs_zone_valid),
@@ -244,14 +267,42 @@ module egb_top
       .stats_regs_zone_frame(stats_regs_zone_frame)
   );
 
+  // merged stream, or the long stream as it came with HDR off
+  egb_hdr #(
+      .MAX_WIDTH(MAX_WIDTH),
+      .HDR_LINES(HDR_LINES)
+  ) u_hdr (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .s_axis_video_tvalid(s_axis_video_tvalid),
+      .s_axis_video_tready(s_axis_video_tready),
+      .s_axis_video_tdata (s_axis_video_tdata),
+      .s_axis_video_tuser (s_axis_video_tuser),
+      .s_axis_video_tlast (s_axis_video_tlast),
+      .s_axis_short_tvalid(s_axis_short_tvalid),
+      .s_axis_short_tready(s_axis_short_tready),
+      .s_axis_short_tdata (s_axis_short_tdata),
+      .s_axis_short_tuser (s_axis_short_tuser),
+      .s_axis_short_tlast (s_axis_short_tlast),
+      .regs_hdr_cfg       (regs_hdr_cfg),
+      .regs_hold          (regs_hold),
+      .hdr_fc_valid       (hdr_fc_valid),
+      .hdr_fc_data        (hdr_fc_data),
+      .hdr_fc_user        (hdr_fc_user),
+      .hdr_fc_last        (hdr_fc_last),
+      .hdr_fc_merged      (hdr_fc_merged),
+      .hdr_regs_events    (hdr_regs_events)
+  );
+
   egb_frame_ctrl u_frame_ctrl (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .s_axis_video_tvalid  (s_axis_video_tvalid),
-      .s_axis_video_tready  (s_axis_video_tready),
-      .s_axis_video_tdata   (s_axis_video_tdata),
-      .s_axis_video_tuser   (s_axis_video_tuser),
-      .s_axis_video_tlast   (s_axis_video_tlast),
+      .s_axis_video_tvalid  (hdr_fc_valid),
+      .s_axis_video_tready  (fc_hdr_ready),
+      .s_axis_video_tdata   (hdr_fc_data),
+      .s_axis_video_tuser   (hdr_fc_user),
+      .s_axis_video_tlast   (hdr_fc_last),
+      .hdr_fc_merged        (hdr_fc_merged),
       .fc_regs_commit       (fc_regs_commit),
       .regs_cfg             (regs_cfg),
       .fc_snap              (fc_snap),

@@ -26,7 +26,11 @@ module egb_top_chk
     input logic eng_issue_pixel,
     input logic [COORD_W-1:0] eng_issue_line,
     input logic eng_issue_map_init,
-    input logic [MAX_HEIGHT-1:0] map_bits
+    input logic [MAX_HEIGHT-1:0] map_bits,
+    input logic s_axis_video_tready,
+    input logic s_axis_short_tready,
+    input logic hdr_fc_valid,
+    input logic fc_hdr_ready
 );
 
   localparam int unsigned LINE_SPAN = 2 ** COORD_W;
@@ -36,6 +40,18 @@ module egb_top_chk
   logic bypass_last_q;
   logic bypass_first;
   logic model_after_bypass;
+
+  // both input streams ready exactly while the block is out of reset; the first edge of a
+  // run is left out, as a random start state can hold the synchronized reset low from it
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_video_tready && s_axis_short_tready)
+  else $error("input stream not ready out of reset");
+
+  assert property (@(posedge clk) 1'b1 ##1 !rst_n |-> !s_axis_video_tready && !s_axis_short_tready)
+  else $error("input stream ready during reset");
+
+  // the merge output is never stalled
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_fc_valid |-> fc_hdr_ready)
+  else $error("merged beat sent to a frame controller that is not ready");
 
   // bypass and model frames never share the output port
   assert property (@(posedge clk) disable iff (!rst_n) !(out_video_valid && denoise_video_valid))
@@ -158,5 +174,9 @@ bind egb_top egb_top_chk u_top_chk (
     .eng_issue_pixel    (u_engine.fc_skid_take && !u_engine.fc_skid_entry.cut),
     .eng_issue_line     (u_engine.fc_skid_entry.line),
     .eng_issue_map_init (u_engine.fc_skid_map_init),
-    .map_bits           (u_frame_ctrl.u_line_map.map_q)
+    .map_bits           (u_frame_ctrl.u_line_map.map_q),
+    .s_axis_video_tready(s_axis_video_tready),
+    .s_axis_short_tready(s_axis_short_tready),
+    .hdr_fc_valid       (hdr_fc_valid),
+    .fc_hdr_ready       (fc_hdr_ready)
 );
