@@ -137,10 +137,11 @@ beats. The first line that does not raises HDR_LONG_ERROR once for the frame:
 its ``tlast`` comes before the first line's length, or its beat number equal
 to the first line's length arrives without an earlier ``tlast``, or the first
 line's beat number ``MAX_WIDTH`` arrives without an earlier ``tlast``. The
-error is raised at that beat. From that line on the frame stores nothing and
-claims no slot, and the short lines of that line and every later line of the
-frame are merged short alone. A line cut by a start of frame is not a length
-error.
+error is raised at that beat. The error line keeps the slot that it claimed at
+its first beat, and its ``tlast``, if it has one, marks that slot ended. From
+the next line on the frame stores nothing and claims no slot, and the short
+lines of that line and every later line of the frame are merged short alone. A
+line cut by a start of frame is not a length error.
 
 Short line ``y`` of a merged short frame, paired with long frame ``L``, is
 matched when all of these hold in the clock of the short line's first beat:
