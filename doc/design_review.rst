@@ -504,3 +504,95 @@ it.
        write response by a clock and needs no budget of its own.
      - ``make pnr`` (outside CI), with the frame controller and the
        writeback laid out again after their last change
+
+Staggered HDR merge
+-------------------
+
+The HDR merge changed the architecture and was reviewed in the same way
+before any design work. H1 to H6 give the cases found. Each is answered with
+a change, except H3, which the hardware cannot remove and the specification
+states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 31 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - Pixel 2k of a pair arrives at clock t and 2k + 1 at t + 2. The pair's
+       chroma needs both weights and gains, so 2k cannot leave a fixed delay
+       after its own beat, and beats of the merged and passed-through modes
+       can meet. A line of odd length, or a cut between the two beats, leaves
+       2k without a partner.
+     - high
+     - The pair is the merge's unit of work and leaves a fixed delay after
+       its second beat, on two consecutive clocks. Pass-through takes the same
+       path. A lone pixel leaves by a stated rule (Staggered HDR merge, Pairs
+       and timing).
+     - ``top_hdr_gaps``, ``top_hdr_short_lines``, ``top_hdr_long_early_tlast``
+       and ``top_hdr_cut_then_short`` in ``make test-top``, the merge
+       checker's beat count and timing assertions, ``make test-hdr`` and
+       ``make test-hdr-model``
+   * - H2
+     - HDR on, stagger 15 lines. The merge commits at the long start of frame
+       n and the frame controller commits the rest lines later, so software
+       that releases HOLD in between gets the new tone curve one frame after
+       the new k\ :sup:`2` and T, with no way to see the window.
+     - medium
+     - The specification names the registers of each commit instant, the HDR
+       commit raises HDR_START and counts HDR_FRAME_COUNT, and the model
+       places every write by the clock of each instant.
+     - ``top_hdr_settings_between`` (HDR and engine settings written every
+       frame, with HOLD released between the two instants) and
+       ``top_hdr_random_config``
+   * - H3
+     - A tone curve linear to 256 and a cube root above. A 30% lighting step
+       moves dark backgrounds by 1.30 and bright ones by 1.09, eight tracker
+       bins apart, so no majority is found and the frame stays foreground
+       until the model relearns.
+     - medium
+     - None in the hardware. The tracker's rule holds for a power-law curve,
+       the reset curve is one, and the specification states the limit.
+     - ``top_hdr_track_up`` (reset curve, the tracker follows) and
+       ``top_hdr_track_up_cube`` (the same step with the curve above, as the
+       model predicts)
+   * - H4
+     - Vertical blanking 12 lines, stagger 8. Turning HDR off lets the first
+       passed-through frame reach the frame controller about 4 lines after
+       the last merged frame, and about 7,400 beats overflow the FIFO.
+       Turning HDR on while a short frame is mid-way merges its tail as
+       orphan lines.
+     - high
+     - The first long frame after HDR turns off is dropped whole and counted,
+       so about a frame period of blanking follows the last merged frame. A
+       short frame takes the enable of the long frame it pairs with.
+     - ``top_hdr_toggle_every_s1``, ``top_hdr_toggle_every_s15``,
+       ``top_hdr_toggle_pairs_s1`` and ``top_hdr_toggle_pairs_s15`` at the
+       minimum blanking, and ``top_hdr_on_mid_short``
+   * - H5
+     - 1920x1080, stagger 4, long line 100 without ``tlast``. Rows 100 and
+       101 land in one slot, every later long row is stored one line early,
+       and every short row merges with the long row below it, with nothing
+       counted.
+     - high
+     - Every long line must have the length of the frame's first. After the
+       first that does not, the rest of the frame is merged short alone and
+       HDR_LONG_ERROR is raised once.
+     - ``top_hdr_long_no_tlast``, ``top_hdr_long_early_tlast`` and
+       ``top_hdr_long_past_max``, each followed by a good frame
+   * - H6
+     - Slots indexed by line number restart at each frame, so with height 33,
+       blanking 12 and stagger 15 the next frame's line 0 takes the slot of
+       line 32 before it is merged. A one-bit frame tag lets a line two
+       frames old match. The plan's line store size was wrong.
+     - low
+     - Slots are claimed by a running count of stored lines, and each holds a
+       six-bit number of its stored frame. The store takes 20 macros of
+       256x256.
+     - ``top_hdr_height33`` and ``top_hdr_cut_then_short``, the model's
+       scenario of stored frames 128 long frames apart in ``make
+       test-hdr-model``, and ``make synth-unit UNIT=egb_hdr_store``
