@@ -96,7 +96,8 @@ module egb_hdr
   logic long_error_q;
   logic long_error_seen;
   logic [COORD_W-1:0] long_error_line_q;
-  logic long_length_error;
+  logic long_past_length;
+  logic long_early_last;
   logic long_error_now;
   logic long_line_open_q;
   logic [SLOT_W-1:0] long_first_slot_q;
@@ -276,25 +277,22 @@ module egb_hdr
   assign long_width_seen = !long_sof_s1 && long_width_known_q;
   assign long_error_seen = !long_sof_s1 && long_error_q;
 
-  always_comb begin
-    if (long_width_seen) begin
-      long_length_error = (long_x == long_width_q) ||
-          (long_last_q && (long_x + 1'b1 != long_width_q));
-    end else begin
-      long_length_error = (long_x == X_W'(MAX_WIDTH));
-    end
-  end
-
-  assign long_error_now = long_store_q && !long_error_seen && long_length_error;
+  // A line that runs past its length stops at the beat that shows it, while one that ends
+  // early is written to its tlast, which ends its slot.
+  assign long_past_length = long_width_seen ? (long_x == long_width_q) :
+      (long_x == X_W'(MAX_WIDTH));
+  assign long_early_last = long_width_seen && long_last_q && (long_x + 1'b1 != long_width_q);
+  assign long_error_now = long_store_q && !long_error_seen && (long_past_length || long_early_last);
 
   // store writes
-  assign ctrl_store_long_valid = long_store_q && !long_error_seen && !long_length_error;
+  assign ctrl_store_long_valid = long_store_q && !long_error_seen && !long_past_length;
   assign ctrl_store_long_claim = ctrl_store_long_valid && (long_x == '0);
   assign ctrl_store_long_tag = '{seq: long_seq, line: long_y};
   assign ctrl_store_long_end = ctrl_store_long_valid && long_last_q;
   // a claim in the clock of a cut takes the store's write side, so no abort goes with it
   assign ctrl_store_long_abort = long_line_open_q &&
-      (long_error_now || (long_cut_q && !ctrl_store_long_claim));
+      ((long_store_q && !long_error_seen && long_past_length) ||
+      (long_cut_q && !ctrl_store_long_claim));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,7 +310,7 @@ module egb_hdr
         long_x_q <= long_last_q ? '0 : long_x + 1'b1;
         long_y_q <= long_last_q ? long_y + 1'b1 : long_y;
         long_seq_q <= long_seq;
-        long_error_q <= long_length_error;
+        long_error_q <= long_past_length || long_early_last;
         if (!long_width_seen && long_last_q) begin
           long_width_q <= long_x + 1'b1;
         end
