@@ -488,7 +488,8 @@ module tb_hdr;
     if (long_beat.valid && long_mode == MODE_STORE && !long_error) begin
       if (long_width < 0) length_error = long_x == Width;
       else length_error = long_x == long_width || (long_beat.last && long_x < long_width - 1);
-      if (!length_error && long_x == 0) claim_slot = next_slot;
+      // the first beat of a line claims its slot even when it breaks the length rule
+      if (long_x == 0) claim_slot = next_slot;
       if (claim_slot >= 0 && long_y == 0) frame_first_slot[long_frame] = claim_slot;
     end
 
@@ -533,23 +534,23 @@ module tb_hdr;
 
     // stored long beat
     if (long_beat.valid && long_mode == MODE_STORE && !long_error) begin
+      if (claim_slot >= 0) begin
+        if (slot_used[claim_slot] && !slot_matched[claim_slot]) expect_event(EvUnmerged);
+        slot_used[claim_slot] = 1'b1;
+        slot_matched[claim_slot] = 1'b0;
+        slot_frame[claim_slot] = long_frame;
+        slot_line[claim_slot] = long_y;
+        slot_length[claim_slot] = 0;
+        slot_end[claim_slot] = -1;
+        if (short_match && short_slot == claim_slot) short_match = 1'b0;
+        long_slot = claim_slot;
+        next_slot = (next_slot + 1) % Lines;
+      end
       if (length_error) begin
         long_error = 1'b1;
         frame_error_line[long_frame] = long_y;
         expect_event(EvLongError);
       end else begin
-        if (claim_slot >= 0) begin
-          if (slot_used[claim_slot] && !slot_matched[claim_slot]) expect_event(EvUnmerged);
-          slot_used[claim_slot] = 1'b1;
-          slot_matched[claim_slot] = 1'b0;
-          slot_frame[claim_slot] = long_frame;
-          slot_line[claim_slot] = long_y;
-          slot_length[claim_slot] = 0;
-          slot_end[claim_slot] = -1;
-          if (short_match && short_slot == claim_slot) short_match = 1'b0;
-          long_slot = claim_slot;
-          next_slot = (next_slot + 1) % Lines;
-        end
         slot_length[long_slot]++;
         if (long_beat.last) begin
           slot_end[long_slot] = cycle;
