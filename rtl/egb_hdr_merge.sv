@@ -16,18 +16,21 @@ module egb_hdr_merge
   localparam int unsigned WEIGHT_RAW_W = KNEE_DIFF_W + HDR_SLOPE_W + 1;
   localparam int unsigned GAP_W = SCALED_W + 1;
   localparam int unsigned BLEND_W = GAP_W + HDR_WEIGHT_W + 1;
-  localparam int unsigned BLEND_FRAC = 18;
+  localparam int unsigned BLEND_FRAC = 14;
   localparam int unsigned LONG_SHIFT = 20;
-  localparam int unsigned GAIN_SUM_W = HDR_KNOT_W + 1;
-  localparam int unsigned GAIN_SPLIT = 13;
-  localparam int unsigned GAIN_LOW_PROD_W = HDR_CHROMA_W + GAIN_SPLIT + 1;
-  localparam int unsigned GAIN_HIGH_PROD_W = HDR_CHROMA_W + GAIN_SUM_W - GAIN_SPLIT + 1;
-  localparam int unsigned CHROMA_PROD_W = HDR_CHROMA_W + GAIN_SUM_W + 1;
-  localparam int unsigned CHROMA_FRAC = 19;
-  localparam int unsigned CHROMA_ROUND_W = CHROMA_PROD_W - CHROMA_FRAC;
+  localparam int unsigned LUMA_SPLIT = 12;
+  localparam int unsigned LUMA_HALF_W = HDR_LUMA_W + LUMA_SPLIT;
   localparam int unsigned LUMA_PROD_W = HDR_LUMA_W + HDR_KNOT_W;
-  localparam int unsigned LUMA_FRAC = 18;
+  localparam int unsigned LUMA_FRAC = 22;
   localparam int unsigned LUMA_ROUND_W = LUMA_PROD_W - LUMA_FRAC;
+  localparam int unsigned GAIN_SUM_W = HDR_KNOT_W + 1;
+  localparam int unsigned CHROMA_SPLIT = 13;
+  localparam int unsigned CHROMA_LOW_W = HDR_CHROMA_W + CHROMA_SPLIT + 1;
+  localparam int unsigned CHROMA_HIGH_W = HDR_CHROMA_W + GAIN_SUM_W - CHROMA_SPLIT + 1;
+  localparam int unsigned CHROMA_PROD_W = HDR_CHROMA_W + GAIN_SUM_W + 1;
+  localparam int unsigned CHROMA_FRAC = 23;
+  localparam int unsigned CHROMA_ROUND_W = CHROMA_PROD_W - CHROMA_FRAC;
+  localparam logic signed [CHROMA_ROUND_W-1:0] CHROMA_OFFSET = CHROMA_ROUND_W'(CHROMA_ZERO);
 
   // fields that ride the whole pipeline
   typedef struct packed {
@@ -291,12 +294,10 @@ module egb_hdr_merge
     end
   end
 
-  logic [1:0][HDR_LUMA_W-1:0] merged_luma_s8;
   logic signed [1:0][HDR_CHROMA_W-1:0] merged_chroma_s8;
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      merged_luma_s8 <= merged_luma_s7;
       for (int pixel = 0; pixel < 2; pixel++) begin
         merged_chroma_s8[pixel] <= $signed(chroma_floor_s7[pixel]) +
             $signed({{(HDR_CHROMA_W - 1) {1'b0}}, chroma_carry_s7[pixel]});
@@ -304,9 +305,9 @@ module egb_hdr_merge
     end
   end
 
-  // stages 8 to 13: tone curve gains
+  // stages 8 to 14: tone curve gains
   logic [HDR_KNOTS-1:0][HDR_KNOT_W-1:0] knots_s8;
-  logic [1:0][HDR_KNOT_W-1:0] curve_merge_gain_s13;
+  logic [1:0][HDR_KNOT_W-1:0] curve_merge_gain_s14;
 
   assign knots_s8 = ctrl_merge_cfg[side_q[8].cfg_sel].curve;
 
@@ -317,150 +318,168 @@ module egb_hdr_merge
         .merge_curve_valid_s7(valid_q[7]),
         .merge_curve_luma_s7 (merged_luma_s7[pixel]),
         .merge_curve_knots_s8(knots_s8),
-        .curve_merge_gain_s13(curve_merge_gain_s13[pixel])
+        .curve_merge_gain_s14(curve_merge_gain_s14[pixel])
     );
   end
 
   // merged values wait beside the curve
-  logic [HDR_MERGE_STAGES-1:9][1:0][HDR_LUMA_W-1:0] luma_wait_q;
-  logic signed [HDR_MERGE_STAGES-1:9][1:0][HDR_CHROMA_W-1:0] chroma_wait_q;
+  logic [14:8][1:0][HDR_LUMA_W-1:0] luma_wait_q;
+  logic signed [15:9][1:0][HDR_CHROMA_W-1:0] chroma_wait_q;
 
   always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      luma_wait_q[8] <= merged_luma_s7;
+    end
     if (valid_q[8]) begin
-      luma_wait_q[9]   <= merged_luma_s8;
       chroma_wait_q[9] <= merged_chroma_s8;
     end
-    for (int stage = 10; stage < HDR_MERGE_STAGES; stage++) begin
+    for (int stage = 9; stage <= 14; stage++) begin
       if (valid_q[stage-1]) begin
-        luma_wait_q[stage]   <= luma_wait_q[stage-1];
+        luma_wait_q[stage] <= luma_wait_q[stage-1];
+      end
+    end
+    for (int stage = 10; stage <= 15; stage++) begin
+      if (valid_q[stage-1]) begin
         chroma_wait_q[stage] <= chroma_wait_q[stage-1];
       end
     end
   end
 
-  // stage 14: pair gain sum, luma gain products
-  logic [GAIN_SUM_W-1:0] gain_sum_s14;
-  logic [1:0][LUMA_PROD_W-1:0] luma_prod_s14;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[13]) begin
-      if (side_q[13].lone) begin
-        gain_sum_s14 <= {curve_merge_gain_s13[0], 1'b0};
-      end else begin
-        gain_sum_s14 <= GAIN_SUM_W'(curve_merge_gain_s13[0]) + GAIN_SUM_W'(curve_merge_gain_s13[1]);
-      end
-      for (int pixel = 0; pixel < 2; pixel++) begin
-        luma_prod_s14[pixel] <= LUMA_PROD_W'(luma_wait_q[13][pixel])
-            * LUMA_PROD_W'(curve_merge_gain_s13[pixel]);
-      end
-    end
-  end
-
-  // stage 15: rounded luma, chroma gain products in two halves
-  logic [1:0][LUMA_ROUND_W-1:0] luma_floor_s14;
-  logic [1:0] luma_carry_s14;
-
-  always_comb begin
-    for (int pixel = 0; pixel < 2; pixel++) begin
-      luma_floor_s14[pixel] = luma_prod_s14[pixel][LUMA_PROD_W-1:LUMA_FRAC];
-      luma_carry_s14[pixel] = luma_prod_s14[pixel][LUMA_FRAC-1]
-          && ((|luma_prod_s14[pixel][LUMA_FRAC-2:0]) || luma_floor_s14[pixel][0]);
-    end
-  end
-
-  logic [1:0][LUMA_ROUND_W-1:0] luma_round_s15;
-  logic signed [1:0][GAIN_LOW_PROD_W-1:0] chroma_low_s15;
-  logic signed [1:0][GAIN_HIGH_PROD_W-1:0] chroma_high_s15;
+  // stage 15: pair gain sum, luma gain products in two halves
+  logic [GAIN_SUM_W-1:0] gain_sum_s15;
+  logic [1:0][LUMA_HALF_W-1:0] luma_low_s15;
+  logic [1:0][LUMA_HALF_W-1:0] luma_high_s15;
 
   always_ff @(posedge clk) begin
     if (valid_q[14]) begin
+      if (side_q[14].lone) begin
+        gain_sum_s15 <= {curve_merge_gain_s14[0], 1'b0};
+      end else begin
+        gain_sum_s15 <= GAIN_SUM_W'(curve_merge_gain_s14[0]) + GAIN_SUM_W'(curve_merge_gain_s14[1]);
+      end
       for (int pixel = 0; pixel < 2; pixel++) begin
-        luma_round_s15[pixel] <= luma_floor_s14[pixel] + LUMA_ROUND_W'(luma_carry_s14[pixel]);
-        chroma_low_s15[pixel] <= GAIN_LOW_PROD_W'($signed(
-            chroma_wait_q[14][pixel]
-        )) * $signed(
-            {1'b0, gain_sum_s14[GAIN_SPLIT-1:0]}
-        );
-        chroma_high_s15[pixel] <= GAIN_HIGH_PROD_W'($signed(
-            chroma_wait_q[14][pixel]
-        )) * $signed(
-            {1'b0, gain_sum_s14[GAIN_SUM_W-1:GAIN_SPLIT]}
-        );
+        luma_low_s15[pixel] <= LUMA_HALF_W'(luma_wait_q[14][pixel])
+            * LUMA_HALF_W'(curve_merge_gain_s14[pixel][LUMA_SPLIT-1:0]);
+        luma_high_s15[pixel] <= LUMA_HALF_W'(luma_wait_q[14][pixel])
+            * LUMA_HALF_W'(curve_merge_gain_s14[pixel][HDR_KNOT_W-1:LUMA_SPLIT]);
       end
     end
   end
 
-  // stage 16: clamped luma, chroma gain products
-  logic [1:0][PIX_W-1:0] luma_out_s16;
-  logic signed [1:0][CHROMA_PROD_W-1:0] chroma_prod_s16;
+  // stage 16: luma gain products, chroma gain products in two halves
+  logic [1:0][LUMA_PROD_W-1:0] luma_prod_s16;
+  logic signed [1:0][CHROMA_LOW_W-1:0] chroma_low_s16;
+  logic signed [1:0][CHROMA_HIGH_W-1:0] chroma_high_s16;
 
   always_ff @(posedge clk) begin
     if (valid_q[15]) begin
       for (int pixel = 0; pixel < 2; pixel++) begin
-        if (|luma_round_s15[pixel][LUMA_ROUND_W-1:PIX_W]) begin
-          luma_out_s16[pixel] <= PIX_MAX;
-        end else begin
-          luma_out_s16[pixel] <= luma_round_s15[pixel][PIX_W-1:0];
-        end
-        chroma_prod_s16[pixel] <= (CHROMA_PROD_W'($signed(
-            chroma_high_s15[pixel]
-        )) <<< GAIN_SPLIT) + CHROMA_PROD_W'($signed(
-            chroma_low_s15[pixel]
+        luma_prod_s16[pixel] <= (LUMA_PROD_W'(luma_high_s15[pixel]) << LUMA_SPLIT)
+            + LUMA_PROD_W'(luma_low_s15[pixel]);
+        chroma_low_s16[pixel] <= CHROMA_LOW_W'($signed(
+            chroma_wait_q[15][pixel]
+        )) * $signed(
+            {1'b0, gain_sum_s15[CHROMA_SPLIT-1:0]}
+        );
+        chroma_high_s16[pixel] <= CHROMA_HIGH_W'($signed(
+            chroma_wait_q[15][pixel]
+        )) * $signed(
+            {1'b0, gain_sum_s15[GAIN_SUM_W-1:CHROMA_SPLIT]}
+        );
+      end
+    end
+  end
+
+  // stage 17: rounded luma, chroma gain products
+  logic [1:0][LUMA_ROUND_W-1:0] luma_floor_s16;
+  logic [1:0] luma_carry_s16;
+
+  always_comb begin
+    for (int pixel = 0; pixel < 2; pixel++) begin
+      luma_floor_s16[pixel] = luma_prod_s16[pixel][LUMA_PROD_W-1:LUMA_FRAC];
+      luma_carry_s16[pixel] = luma_prod_s16[pixel][LUMA_FRAC-1]
+          && ((|luma_prod_s16[pixel][LUMA_FRAC-2:0]) || luma_floor_s16[pixel][0]);
+    end
+  end
+
+  logic [1:0][LUMA_ROUND_W-1:0] luma_round_s17;
+  logic signed [1:0][CHROMA_PROD_W-1:0] chroma_prod_s17;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[16]) begin
+      for (int pixel = 0; pixel < 2; pixel++) begin
+        luma_round_s17[pixel] <= luma_floor_s16[pixel] + LUMA_ROUND_W'(luma_carry_s16[pixel]);
+        chroma_prod_s17[pixel] <= (CHROMA_PROD_W'($signed(
+            chroma_high_s16[pixel]
+        )) <<< CHROMA_SPLIT) + CHROMA_PROD_W'($signed(
+            chroma_low_s16[pixel]
         ));
       end
     end
   end
 
-  // stage 17: rounded chroma
-  logic signed [1:0][CHROMA_ROUND_W-1:0] chroma_floor_s16;
-  logic [1:0] chroma_carry_s16;
+  // stage 18: clamped luma, rounded chroma
+  logic signed [1:0][CHROMA_ROUND_W-1:0] chroma_floor_s17;
+  logic [1:0] chroma_carry_s17;
 
   always_comb begin
     for (int pixel = 0; pixel < 2; pixel++) begin
-      chroma_floor_s16[pixel] = chroma_prod_s16[pixel][CHROMA_PROD_W-1:CHROMA_FRAC];
-      chroma_carry_s16[pixel] = chroma_prod_s16[pixel][CHROMA_FRAC-1]
-          && ((|chroma_prod_s16[pixel][CHROMA_FRAC-2:0]) || chroma_floor_s16[pixel][0]);
+      chroma_floor_s17[pixel] = chroma_prod_s17[pixel][CHROMA_PROD_W-1:CHROMA_FRAC];
+      chroma_carry_s17[pixel] = chroma_prod_s17[pixel][CHROMA_FRAC-1]
+          && ((|chroma_prod_s17[pixel][CHROMA_FRAC-2:0]) || chroma_floor_s17[pixel][0]);
     end
   end
 
-  logic [1:0][PIX_W-1:0] luma_out_s17;
-  logic signed [1:0][CHROMA_ROUND_W-1:0] chroma_round_s17;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[16]) begin
-      luma_out_s17 <= luma_out_s16;
-      for (int pixel = 0; pixel < 2; pixel++) begin
-        chroma_round_s17[pixel] <= $signed(chroma_floor_s16[pixel]) +
-            $signed({{(CHROMA_ROUND_W - 1) {1'b0}}, chroma_carry_s16[pixel]});
-      end
-    end
-  end
-
-  // stage 18: chroma offset and clamp, passed-through pixels
-  logic [1:0][PIX_W-1:0] chroma_out_s17;
-
-  // between -512 and 511 the offset code is the value with its top bit inverted
-  always_comb begin
-    for (int pixel = 0; pixel < 2; pixel++) begin
-      if ($signed(chroma_round_s17[pixel]) < -$signed(CHROMA_ROUND_W'(CHROMA_ZERO))) begin
-        chroma_out_s17[pixel] = '0;
-      end else if ($signed(chroma_round_s17[pixel]) >= $signed(CHROMA_ROUND_W'(CHROMA_ZERO))) begin
-        chroma_out_s17[pixel] = PIX_MAX;
-      end else begin
-        chroma_out_s17[pixel] = {
-          ~chroma_round_s17[pixel][PIX_W-1], chroma_round_s17[pixel][PIX_W-2:0]
-        };
-      end
-    end
-  end
+  logic [1:0][PIX_W-1:0] luma_out_s18;
+  logic signed [1:0][CHROMA_ROUND_W-1:0] chroma_round_s18;
 
   always_ff @(posedge clk) begin
     if (valid_q[17]) begin
       for (int pixel = 0; pixel < 2; pixel++) begin
-        if (side_q[17].pass) begin
-          merge_ctrl_data[pixel] <= AXIS_DATA_W'(side_q[17].short_pix[pixel]);
+        if (|luma_round_s17[pixel][LUMA_ROUND_W-1:PIX_W]) begin
+          luma_out_s18[pixel] <= PIX_MAX;
         end else begin
-          merge_ctrl_data[pixel] <= AXIS_DATA_W'({chroma_out_s17[pixel], luma_out_s17[pixel]});
+          luma_out_s18[pixel] <= luma_round_s17[pixel][PIX_W-1:0];
+        end
+        chroma_round_s18[pixel] <= $signed(
+            chroma_floor_s17[pixel]
+        ) + $signed(
+            {{(CHROMA_ROUND_W - 1) {1'b0}}, chroma_carry_s17[pixel]}
+        );
+      end
+    end
+  end
+
+  // stage 19: chroma offset and clamp
+  logic [1:0][PIX_W-1:0] luma_out_s19;
+  logic [1:0][PIX_W-1:0] chroma_out_s19;
+
+  // between -512 and 511 the offset code is the value with its top bit inverted
+  always_ff @(posedge clk) begin
+    if (valid_q[18]) begin
+      luma_out_s19 <= luma_out_s18;
+      for (int pixel = 0; pixel < 2; pixel++) begin
+        if ($signed(chroma_round_s18[pixel]) < -CHROMA_OFFSET) begin
+          chroma_out_s19[pixel] <= '0;
+        end else if ($signed(chroma_round_s18[pixel]) >= CHROMA_OFFSET) begin
+          chroma_out_s19[pixel] <= PIX_MAX;
+        end else begin
+          chroma_out_s19[pixel] <= {
+            ~chroma_round_s18[pixel][PIX_W-1], chroma_round_s18[pixel][PIX_W-2:0]
+          };
+        end
+      end
+    end
+  end
+
+  // stage 20: output words, passed-through pixels
+  always_ff @(posedge clk) begin
+    if (valid_q[19]) begin
+      for (int pixel = 0; pixel < 2; pixel++) begin
+        if (side_q[19].pass) begin
+          merge_ctrl_data[pixel] <= AXIS_DATA_W'(side_q[19].short_pix[pixel]);
+        end else begin
+          merge_ctrl_data[pixel] <= AXIS_DATA_W'({chroma_out_s19[pixel], luma_out_s19[pixel]});
         end
       end
     end

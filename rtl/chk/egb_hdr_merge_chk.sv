@@ -20,8 +20,8 @@ module egb_hdr_merge_chk
     input logic signed   [               1:0][HDR_CHROMA_W-1:0] merged_chroma_s8
 );
 
-  localparam logic [HDR_LUMA_W-1:0] LUMA_LIMIT = 16'd65472;
-  localparam logic signed [HDR_CHROMA_W-1:0] CHROMA_LIMIT = 16'sd32704;
+  localparam logic [HDR_LUMA_W-1:0] LUMA_LIMIT = 20'd1047552;
+  localparam logic signed [HDR_CHROMA_W-1:0] CHROMA_LIMIT = 20'sd523264;
 
   // the pair that entered k clocks ago, whether valid or not
   logic [HDR_MERGE_STAGES:1] expect_valid_q;
@@ -93,13 +93,13 @@ module egb_hdr_merge_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
         valid_q[7] && merged_q[7][pixel] |-> merged_luma_s7[pixel] <= LUMA_LIMIT)
-    else $error("merged luma above 65472");
+    else $error("merged luma above 1047552");
 
     assert property (@(posedge clk) disable iff (!rst_n)
         valid_q[8] && merged_q[8][pixel] |-> $signed(
         merged_chroma_s8[pixel]
     ) <= CHROMA_LIMIT)
-    else $error("merged chroma above 32704");
+    else $error("merged chroma above 523264");
   end
 
 endmodule
