@@ -14,12 +14,16 @@
 #include <vector>
 
 #include "Vegb_hdr_merge.h"
+#include "Vegb_hdr_merge___024root.h"
 #include "egb_hdr_arith.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
-constexpr int kStages = 18;
+constexpr int kStages = 20;
 constexpr int kKnots = 65;
 constexpr int kCfgWidth = 1614;
 constexpr uint32_t kRatioMin = 0x100;
@@ -90,9 +94,9 @@ int64_t steer_luma(const Settings& settings, uint32_t short_luma, uint32_t long_
   int64_t weight = steer_weight(settings, short_luma, long_luma, has_long);
   int64_t scaled = int64_t(short_luma) * settings.ratio;
   int64_t sum = (int64_t(long_luma) << 20) + weight * (scaled - 256 * int64_t(long_luma));
-  int64_t floor_value = sum >> 18;
-  int64_t rest = sum & ((1 << 18) - 1);
-  if (rest > (1 << 17) || (rest == (1 << 17) && (floor_value & 1))) ++floor_value;
+  int64_t floor_value = sum >> 14;
+  int64_t rest = sum & ((1 << 14) - 1);
+  if (rest > (1 << 13) || (rest == (1 << 13) && (floor_value & 1))) ++floor_value;
   return floor_value;
 }
 
@@ -143,8 +147,7 @@ std::array<uint32_t, kKnots> reset_curve() {
 std::array<uint32_t, kKnots> make_curve(Rng& rng, CurveKind kind) {
   std::array<uint32_t, kKnots> curve = reset_curve();
   for (int knot = 0; knot < kKnots; ++knot) {
-    int exponent = knot / 4;
-    double position = std::ldexp(1.0 + (knot % 4) / 4.0, exponent);
+    double position = std::ldexp(1.0 + (knot % 4) / 4.0, knot / 4 + 4);
     switch (kind) {
       case CurveKind::kRandom:
         curve[knot] = rng.bits(24);
@@ -169,12 +172,12 @@ std::array<uint32_t, kKnots> make_curve(Rng& rng, CurveKind kind) {
       case CurveKind::kFlat: {
         // Y_out near a random share of full scale at every U, so one code of U or V shows
         double share = 0.25 + 0.75 * rng.below(1 << 16) / 65536.0;
-        double gain = 65536.0 * 4.0 * 1023.0 * share / position;
+        double gain = 4194304.0 * 1023.0 * share / position;
         curve[knot] = uint32_t(std::min(gain, double(0xFFFFFF)));
         break;
       }
       case CurveKind::kSteep:
-        curve[knot] = rng.range(1u << 18, 1u << 21);
+        curve[knot] = rng.range(1u << 21, 1u << 23);
         break;
     }
   }
@@ -189,18 +192,18 @@ struct Plan {
   std::vector<bool> luma_has_long;
 };
 
-// merged luma values worth hitting: 0 to 3, powers of two and their neighbours, the
-// segment starts, and the largest values
+// merged luma values worth hitting: 0, the end of the range that takes knot 0, the knots and
+// their neighbours, and the largest values
 std::vector<int64_t> luma_targets() {
-  // U = 65,472 needs Ys = 1023 at R = 16, and any weight below one then takes U below 65,458
-  std::vector<int64_t> targets = {0, 1, 2, 3, 65457, 65472};
-  for (int exponent = 1; exponent < 16; ++exponent) {
+  // U = 1,047,552 needs Ys = 1023 at R = 16, and any weight below one then takes U down to
+  // 1,047,312 or less
+  std::vector<int64_t> targets = {0, 1, 15, 1047312, 1047552};
+  for (int exponent = 4; exponent < 20; ++exponent) {
     for (int quarter = 0; quarter < 4; ++quarter) {
       int64_t start = (int64_t(4 + quarter) << exponent) / 4;
-      if ((int64_t(4 + quarter) << exponent) % 4) continue;
       for (int64_t offset = -1; offset <= 1; ++offset) {
         int64_t value = start + offset;
-        if (value >= 0 && value <= 65472) targets.push_back(value);
+        if (value >= 0 && value <= 1047552) targets.push_back(value);
       }
     }
   }
@@ -306,17 +309,23 @@ Plan make_plan(Rng& rng, PlanKind kind) {
       break;
     }
     case PlanKind::kLuma: {
-      // small knees and steep slopes reach U = 1 to 3, large ratios the top segments
+      // small knees and steep slopes reach U below 16, large ratios the top segments
+      // K = 0 and Yl = 1 give w = S and, at Ys = 0, U = round(64 - S / 64)
       if (rng.chance(30)) {
-        settings.knee = rng.range(0, 3);
-        settings.slope = rng.range(256, 4096);
+        settings.knee = 0;
+        std::vector<int64_t> small;
+        for (int64_t target : luma_targets()) {
+          if (target > 0 && target < 64) small.push_back(target);
+        }
+        settings.slope =
+            rng.chance(80) ? uint32_t(64 * (64 - rng.pick(small))) : rng.range(1, 4095);
         settings.ghost = rng.range(1, 0x3FFF);
       } else {
         settings.knee = rng.range(0, 1023);
         settings.slope = rng.chance(50) ? rng.range(1, 64) : draw_slope(rng);
       }
       if (rng.chance(50)) settings.ratio = rng.chance(50) ? kRatioMax : rng.range(3000, kRatioMax);
-      // w = 4095 at Yl = Ys = 1023 and R = 16, the largest U below 65,472
+      // w = 4095 at Yl = Ys = 1023 and R = 16, the largest U below 1,047,552
       if (rng.chance(10)) {
         settings.knee = 1022;
         settings.slope = 4095;
@@ -324,15 +333,15 @@ Plan make_plan(Rng& rng, PlanKind kind) {
         settings.ratio = kRatioMax;
       }
       // a ratio that takes some short luma alone exactly to one of the upper targets
-      if (rng.chance(40)) {
+      if (rng.chance(60)) {
         std::vector<int64_t> upper;
         for (int64_t target : luma_targets()) {
-          if (target >= 4096) upper.push_back(target);
+          if (target >= 65536) upper.push_back(target);
         }
         int64_t target = rng.pick(upper);
         for (int attempt = 0; attempt < 64; ++attempt) {
-          int64_t short_value = rng.range(uint32_t((64 * target + 4095) / 4096), 1023);
-          int64_t ratio = (64 * target + short_value / 2) / short_value;
+          int64_t short_value = rng.range(uint32_t((4 * target + 4095) / 4096), 1023);
+          int64_t ratio = (4 * target + short_value / 2) / short_value;
           if (ratio < kRatioMin || ratio > kRatioMax) continue;
           Settings trial = settings;
           trial.ratio = uint32_t(ratio);
@@ -342,22 +351,20 @@ Plan make_plan(Rng& rng, PlanKind kind) {
           }
         }
       }
-      std::map<int64_t, std::vector<std::pair<std::array<uint32_t, 2>, bool>>> found;
+      const std::vector<int64_t> targets = luma_targets();
+      std::vector<int> found(targets.size(), 0);
       for (int has_long = 0; has_long < 2; ++has_long) {
         for (uint32_t long_value = 0; long_value < (has_long ? 1024u : 1u); ++long_value) {
           for (uint32_t short_value = 0; short_value < 1024; ++short_value) {
             int64_t luma = steer_luma(settings, short_value, long_value, has_long);
-            auto& list = found[luma];
-            if (list.size() < 4) list.push_back({{short_value, long_value}, has_long != 0});
+            auto hit = std::lower_bound(targets.begin(), targets.end(), luma);
+            if (hit == targets.end() || *hit != luma) continue;
+            int& hits = found[hit - targets.begin()];
+            if (hits >= 4) continue;
+            ++hits;
+            plan.luma_cases.push_back({short_value, long_value});
+            plan.luma_has_long.push_back(has_long != 0);
           }
-        }
-      }
-      for (int64_t target : luma_targets()) {
-        auto hit = found.find(target);
-        if (hit == found.end()) continue;
-        for (const auto& entry : hit->second) {
-          plan.luma_cases.push_back(entry.first);
-          plan.luma_has_long.push_back(entry.second);
         }
       }
       break;
@@ -459,12 +466,15 @@ struct Pending {
   Pair pair;
   std::array<uint32_t, 2> expected;
   std::string label;
+  std::array<egb::HdrTrace, 2> trace;
 };
 
 struct Counts {
   uint64_t pairs = 0;
   uint64_t checked_pixels = 0;
   uint64_t mismatches = 0;
+  uint64_t inner_checks = 0;
+  uint64_t inner_mismatches = 0;
   uint64_t timing_errors = 0;
   uint64_t pass = 0;
   uint64_t lone = 0;
@@ -510,9 +520,10 @@ class Bench {
       top_->ctrl_merge_valid = 1;
       put_pair(*top_, *pair);
       const Settings& settings = copies_[pair->cfg_sel];
-      egb::HdrTrace trace[2];
-      pending_.push_back({clock_, *pair, expected_words(settings, *pair, trace), label});
-      count_pair(settings, *pair, trace);
+      std::array<egb::HdrTrace, 2> trace;
+      std::array<uint32_t, 2> expected = expected_words(settings, *pair, trace.data());
+      pending_.push_back({clock_, *pair, expected, label, trace});
+      count_pair(settings, *pair, trace.data());
       last_sel_clock_[pair->cfg_sel] = clock_;
     } else {
       // idle inputs carry noise, which no stage may take
@@ -553,7 +564,67 @@ class Bench {
     top_->eval();
     context_->timeInc(1);
     ++clock_;
-    if (top_->rst_n) check_output();
+    if (top_->rst_n) {
+      check_inner();
+      check_output();
+    }
+  }
+
+  // Weights, merged values and gains in their stage registers against the reference's trace,
+  // so that a fault that the outputs hide (a gain off by one, say) still shows. The pair of
+  // clock c is in the stage k registers after edge c + k - 1.
+  void check_inner() {
+    const Vegb_hdr_merge___024root& root = *top_->rootp;
+    for (const Pending& entry : pending_) {
+      if (entry.pair.pass) continue;
+      uint64_t stage = clock_ - entry.clock;
+      for (int index = 0; index < (entry.pair.lone ? 1 : 2); ++index) {
+        const egb::HdrTrace& trace = entry.trace[index];
+        switch (stage) {
+          case 4:
+            compare_inner(entry, index, "weight",
+                          (root.egb_hdr_merge__DOT__weight_s4 >> (13 * index)) & 0x1FFF,
+                          trace.weight);
+            break;
+          case 5:
+            if (index == 0) {
+              compare_inner(entry, index, "pair weight", root.egb_hdr_merge__DOT__pair_weight_s5,
+                            trace.pair_weight);
+            }
+            break;
+          case 7:
+            compare_inner(entry, index, "merged luma",
+                          (root.egb_hdr_merge__DOT__merged_luma_s7 >> (20 * index)) & 0xFFFFF,
+                          trace.luma);
+            break;
+          case 8:
+            compare_inner(entry, index, "merged chroma",
+                          (root.egb_hdr_merge__DOT__merged_chroma_s8 >> (20 * index)) & 0xFFFFF,
+                          uint32_t(trace.chroma) & 0xFFFFF);
+            break;
+          case 14:
+            compare_inner(entry, index, "gain",
+                          (root.egb_hdr_merge__DOT__curve_merge_gain_s14 >> (24 * index)) &
+                              0xFFFFFF,
+                          trace.gain);
+            break;
+          default:
+            break;
+        }
+      }
+    }
+  }
+
+  void compare_inner(const Pending& entry, int index, const char* what, uint64_t seen,
+                     uint32_t expected) {
+    ++counts_.inner_checks;
+    if (seen == expected) return;
+    ++counts_.inner_mismatches;
+    if (counts_.inner_mismatches <= 20) {
+      std::printf("ERROR: %s %s of pixel %d of the pair at clock %" PRIu64
+                  ": seen 0x%" PRIx64 ", expected 0x%x\n",
+                  entry.label.c_str(), what, index, entry.clock, seen, expected);
+    }
   }
 
   // the output seen after edge n belongs to clock n + 1
@@ -642,8 +713,8 @@ class Bench {
         }
       }
       ++counts_.luma_hits[trace[index].luma];
-      if (trace[index].chroma == -32768) ++counts_.chroma_low;
-      if (trace[index].chroma == 32704) ++counts_.chroma_high;
+      if (trace[index].chroma == -524288) ++counts_.chroma_low;
+      if (trace[index].chroma == 523264) ++counts_.chroma_high;
       if (trace[index].pair_weight > trace[index].weight) ++counts_.pair_weight_raised;
     }
   }
@@ -660,7 +731,7 @@ class Bench {
 };
 
 // Cases worked out by hand from the merge arithmetic of the specification. Most take knots of
-// gain one (0x010000), under which Y_out = round(U / 4) and C_out = 512 + round(V / 4).
+// gain one (0x010000), under which Y_out = round(U / 64) and C_out = 512 + round(V / 64).
 struct HandCase {
   const char* name;
   Settings settings;
@@ -690,7 +761,7 @@ std::vector<HandCase> hand_cases() {
     hand.chroma = chroma;
     cases.push_back(hand);
   };
-  // no long pixel, R = 1: U = 4 Ys and V = 4 (Cs - 512), so the short pixel returns
+  // no long pixel, R = 1: U = 64 Ys and V = 64 (Cs - 512), so the short pixel returns
   add("short alone, R 1.0", 0x100, 0, 0, 0, false, pixel(0, 0), pixel(0, 0), 0, 0);
   add("short alone, R 1.0", 0x100, 0, 0, 0, false, pixel(1023, 1023), pixel(5, 5), 1023, 1023);
   add("short alone, R 1.0", 0x100, 0, 0, 0, false, pixel(321, 700), pixel(9, 9), 321, 700);
@@ -701,29 +772,30 @@ std::vector<HandCase> hand_cases() {
   // (Yl - K) * S = 4096: w = 4096, the short pixel at R = 1 returns
   add("short by slope, w 4096", 0x100, 100, 0x1000, 0, true, pixel(77, 400), pixel(101, 900), 77,
       400);
-  // R = 2, K = 500, S = 1/64, Yl = 532: w = 2048, A = 153,600, U = 2264, Y = 566;
-  // Cs = 600, Cl = 520: B = 45,056, V = 368, C = 512 + 92
+  // R = 2, K = 500, S = 1/64, Yl = 532: w = 2048, A = 153,600, U = 36,224, Y = 566;
+  // Cs = 600, Cl = 520: B = 45,056, V = 5888, C = 512 + 92
   add("half blend", 0x200, 500, 0x40, 0x3FFF, true, pixel(300, 600), pixel(532, 520), 566, 604);
-  // R = 1.5, no long pixel: U = 6 Ys and V = 6 (Cs - 512), each rounded half to even
+  // R = 1.5, no long pixel: U = 96 Ys and V = 96 (Cs - 512), and Y_out = round(1.5 Ys) and
+  // C_out = 512 + round(1.5 (Cs - 512)), each rounded half to even
   add("half to even", 0x180, 0, 0, 0, false, pixel(1, 513), pixel(0, 0), 2, 514);
   add("half to even", 0x180, 0, 0, 0, false, pixel(3, 515), pixel(0, 0), 4, 516);
   add("half to even", 0x180, 0, 0, 0, false, pixel(5, 511), pixel(0, 0), 8, 510);
   add("half to even", 0x180, 0, 0, 0, false, pixel(7, 509), pixel(0, 0), 10, 508);
   // R = 1, K = 0, S = 1/4096 (w = Yl), T = 4, Yl = 100: Ys = 95 gives |D| = 1280 > 1024 and
-  // the short pixel; Ys = 96 gives |D| = 1024, w = 100, U = round(399.6) = 400, Y = 100
+  // the short pixel; Ys = 96 gives |D| = 1024, w = 100, U = round(6393.75) = 6394, Y = 100
   add("ghost above", 0x100, 0, 1, 4, true, pixel(95, 512), pixel(100, 512), 95, 512);
   add("ghost at", 0x100, 0, 1, 4, true, pixel(96, 512), pixel(100, 512), 100, 512);
 
-  // gain 4 (0x040000), R = 1.125, no long pixel: U = round(4.5 Ys) and V = round(4.5 (Cs - 512)),
-  // Y_out = U and C_out = 512 + V
-  Settings four = unity;
-  four.curve.fill(0x40000);
-  const std::vector<std::array<uint32_t, 4>> half_cases = {{1, 513, 4, 516}, {3, 509, 14, 498}};
+  // gain 64 (0x400000), R = 258/256, no long pixel: U = round(64.5 Ys) and
+  // V = round(64.5 (Cs - 512)), Y_out = U and C_out = 512 + V
+  Settings gain64 = unity;
+  gain64.curve.fill(0x400000);
+  const std::vector<std::array<uint32_t, 4>> half_cases = {{1, 513, 64, 576}, {3, 509, 194, 318}};
   for (const auto& values : half_cases) {
     HandCase hand;
     hand.name = "merged values half to even";
-    hand.settings = four;
-    hand.settings.ratio = 288;
+    hand.settings = gain64;
+    hand.settings.ratio = 258;
     hand.pair.has_long = {false, false};
     hand.pair.short_pix = {pixel(values[0], values[1]), pixel(values[0], values[1])};
     hand.luma = values[2];
@@ -731,24 +803,44 @@ std::vector<HandCase> hand_cases() {
     cases.push_back(hand);
   }
 
-  // knots 13 and 14 at 131,072 and 131,073; R = 704/256, Ys = 1, no long pixel: U = 11,
-  // segment 13 at t = 4096, G = round(131,072.5) = 131,072, Y = round(5.5) = 6
+  // K0 of gain 64, the rest of gain one; K = 0, Yl = 1, Ys = 0: U = round(64 - w / 64), so
+  // w = 3136 gives U = 15, which takes K0 alone, and Y = 15; w = 3008 gives U = 17 in
+  // segment 0 at t = 2^15, G = K0 + (K1 - K0) / 4 = 3,162,112 and Y = round(12.82) = 13
+  Settings first = unity;
+  first.curve[0] = 0x400000;
+  for (const auto& values : std::vector<std::array<uint32_t, 2>>{{3136, 15}, {3008, 13}}) {
+    HandCase hand;
+    hand.name = "below and in the first segment";
+    hand.settings = first;
+    hand.settings.knee = 0;
+    hand.settings.slope = values[0];
+    hand.settings.ghost = 1;
+    hand.pair.short_pix = {pixel(0, 512), pixel(0, 512)};
+    hand.pair.long_pix = {pixel(1, 512), pixel(1, 512)};
+    hand.luma = values[1];
+    hand.chroma = 512;
+    cases.push_back(hand);
+  }
+
+  // K24 of gain 2 (at Y = 16) and K25 of gain 4 (at Y = 20); Ys = 18 and Cs = 522 at R = 1,
+  // no long pixel: U = 1152, halfway along segment 24, G = 196,608 (gain 3), Y = 54 and
+  // C = 512 + 30
   HandCase curve_case;
   curve_case.name = "interpolated knot";
   curve_case.settings = unity;
-  curve_case.settings.ratio = 704;
-  curve_case.settings.curve[13] = 131072;
-  curve_case.settings.curve[14] = 131073;
+  curve_case.settings.ratio = 0x100;
+  curve_case.settings.curve[24] = 0x20000;
+  curve_case.settings.curve[25] = 0x40000;
   curve_case.pair.has_long = {false, false};
-  curve_case.pair.short_pix = {pixel(1, 512), pixel(1, 512)};
-  curve_case.pair.long_pix = {0, 0};
-  curve_case.luma = 6;
-  curve_case.chroma = 512;
+  curve_case.pair.short_pix = {pixel(18, 522), pixel(18, 522)};
+  curve_case.luma = 54;
+  curve_case.chroma = 542;
   cases.push_back(curve_case);
 
-  // the reset curve takes U = 65,472 (Ys = 1023 at R = 16, no long pixel) to segment 63 at
-  // t = 8128, between K63 = 4,375 and K64 = 4,092: G = round(4,375 - 8128 * 283 / 8192)
-  // = round(4,094.21) = 4,094, and Y = round(65,472 * 4,094 / 2^18) = round(1,022.50) = 1,023
+  // the reset curve takes U = 1,047,552 (Ys = 1023 at R = 16, no long pixel) to segment 63 at
+  // t = 130,048, between K63 = 4,375 and K64 = 4,092: G = round(4,375 - 130,048 * 283 / 2^17)
+  // = round(4,094.21) = 4,094, and Y = round(1,047,552 * 4,094 / 2^22) = round(1,022.50)
+  // = 1,023
   HandCase reset_case;
   reset_case.name = "reset curve top";
   reset_case.settings.curve = reset_curve();
@@ -806,7 +898,8 @@ int main(int argc, char** argv) {
   bench.set_copy(0, plans[0].settings);
   bench.set_copy(1, plans[1].settings);
   const std::vector<PlanKind> kinds = {PlanKind::kRandom, PlanKind::kRandom, PlanKind::kGhost,
-                                       PlanKind::kLuma, PlanKind::kChromaEnds, PlanKind::kKneeEnds};
+                                       PlanKind::kLuma,   PlanKind::kLuma,   PlanKind::kChromaEnds,
+                                       PlanKind::kKneeEnds};
 
   for (uint64_t round = 0; round < rounds; ++round) {
     int copy = int(round % 2);
@@ -836,6 +929,9 @@ int main(int argc, char** argv) {
   }
   bench.drain();
 
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   const Counts& counts = bench.counts();
   std::vector<int64_t> targets = luma_targets();
   int targets_hit = 0;
@@ -843,20 +939,21 @@ int main(int argc, char** argv) {
     if (counts.luma_hits.count(target)) ++targets_hit;
   }
   std::printf("hdr merge seed %" PRIu64 ": %" PRIu64 " pairs (%" PRIu64 " hand cases), %" PRIu64
-              " pixels compared, %" PRIu64 " mismatches, %" PRIu64 " timing errors\n",
+              " pixels compared, %" PRIu64 " mismatches, %" PRIu64 " timing errors, %" PRIu64
+              " inner values compared, %" PRIu64 " mismatches\n",
               seed, counts.pairs, counts.directed, counts.checked_pixels, counts.mismatches,
-              counts.timing_errors);
+              counts.timing_errors, counts.inner_checks, counts.inner_mismatches);
   std::printf("  pass %" PRIu64 ", lone %" PRIu64 ", without long %" PRIu64 ", w 0 %" PRIu64
               ", w 4096 %" PRIu64 ", w between %" PRIu64 ", ghost margin 0 %" PRIu64
               ", margin 1 %" PRIu64 ", copy changes %" PRIu64 "\n",
               counts.pass, counts.lone, counts.no_long, counts.weight_zero, counts.weight_one,
               counts.weight_between, counts.ghost_at, counts.ghost_above, counts.copy_changes);
-  std::printf("  merged luma targets hit %d of %zu (U 0: %" PRIu64 ", 1: %" PRIu64
-              ", 65472: %" PRIu64 ")\n",
+  std::printf("  merged luma targets hit %d of %zu (U 0: %" PRIu64 ", 15: %" PRIu64
+              ", 1047552: %" PRIu64 ")\n",
               targets_hit, targets.size(), counts.luma_hits.count(0) ? counts.luma_hits.at(0) : 0,
-              counts.luma_hits.count(1) ? counts.luma_hits.at(1) : 0,
-              counts.luma_hits.count(65472) ? counts.luma_hits.at(65472) : 0);
-  std::printf("  merged chroma -32768: %" PRIu64 ", 32704: %" PRIu64
+              counts.luma_hits.count(15) ? counts.luma_hits.at(15) : 0,
+              counts.luma_hits.count(1047552) ? counts.luma_hits.at(1047552) : 0);
+  std::printf("  merged chroma -524288: %" PRIu64 ", 523264: %" PRIu64
               ", pair weight above the pixel's own: %" PRIu64 "\n",
               counts.chroma_low, counts.chroma_high, counts.pair_weight_raised);
   for (int64_t target : targets) {
@@ -867,7 +964,8 @@ int main(int argc, char** argv) {
   for (const auto& plan : counts.plans) {
     std::printf("  plan %s: %" PRIu64 " rounds\n", plan.first.c_str(), plan.second);
   }
-  if (counts.mismatches || counts.timing_errors || failures || !bench.empty()) {
+  if (counts.mismatches || counts.timing_errors || counts.inner_mismatches || failures ||
+      !bench.empty() || counts.inner_checks == 0) {
     std::printf("FAIL\n");
     return 1;
   }
