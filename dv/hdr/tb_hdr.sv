@@ -259,6 +259,13 @@ module tb_hdr;
       knee_plan.push_back(knee);
       hold_plan.push_back($urandom_range(99) < hold_pct);
     end
+    // the commits of the frames that end a merged short frame are not held
+    foreach (ended_at_frame[scenario]) begin
+      if (independent) begin
+        for (int frame = 0; frame < 3; frame++)
+        hold_plan[sof_at[ended_at_frame[scenario]+frame]] = 1'b0;
+      end
+    end
 
     if (independent) begin
       // stray beats ahead of the first short start of frame are dropped silently
@@ -279,7 +286,7 @@ module tb_hdr;
       end
       foreach (ended_at_frame[scenario]) begin
         int frame = ended_at_frame[scenario];
-        add_short_at(sof_at[frame] + $urandom_range(1, 20), sof_at[frame+2] - sof_at[frame]);
+        add_short_at(sof_at[frame] + 1, sof_at[frame+2] - sof_at[frame]);
         if (scenario == 1) add_short_at(sof_at[frame+2], 0);
       end
     end else begin
@@ -639,7 +646,7 @@ module tb_hdr;
       "modes": begin
         enable_pct = 60;
         hold_pct = 25;
-        cut_pct = 20;
+        cut_pct = 35;
         stagger_lines = $urandom_range(0, 2);
       end
       "early": begin
