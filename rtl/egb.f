@@ -1,5 +1,4 @@
 rtl/egb_pkg.sv
-rtl/egb_hdr_pkg.sv
 rtl/egb_ram_1p.sv
 rtl/egb_fifo.sv
 rtl/egb_reset_sync.sv
@@ -7,6 +6,7 @@ rtl/egb_reset_sync.sv
 -f rtl/dma.f
 -f rtl/engine.f
 -f rtl/tracker.f
+-f rtl/hdr.f
 -f rtl/fc.f
 -f rtl/shadow.f
 -f rtl/morph.f
@@ -22,5 +22,4 @@ rtl/egb_denoise_mask.sv
 rtl/egb_denoise_mix.sv
 rtl/egb_denoise_out.sv
 rtl/egb_denoise.sv
-rtl/egb_hdr_store.sv
 rtl/egb_top.sv
