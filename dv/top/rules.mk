@@ -83,6 +83,22 @@ $(eval $(call TOP_SCENE,color_light_up_64x32,color_lighting,--width 64 --height 
 $(eval $(call TOP_SCENE,strap_64x32,strap,--width 64 --height 32 --frames 100 --at 60 \
   --strap 24 4 --patch 40 8 55 23 --noise 6 --chroma-noise 2 --seed 32))
 
+# two-exposure scenes, the long exposure in NAME.raw and the short one in NAME.short.raw
+define HDR_SCENE
+$(TOP_SCENES)/$(1).raw $(TOP_SCENES)/$(1).short.raw &: dv/scenes/$(2).py dv/scenes/hdr_common.py \
+    dv/scenes/scene_common.py dv/top/rules.mk
+	mkdir -p $(TOP_SCENES)
+	python3 dv/scenes/$(2).py --out $(TOP_SCENES)/$(1).raw $(3)
+TOP_SCENE_FILES += $(TOP_SCENES)/$(1).raw $(TOP_SCENES)/$(1).short.raw
+endef
+$(eval $(call HDR_SCENE,hdr_window_64x32,hdr_window,--width 64 --height 32 --frames 12 \
+  --noise 3 --chroma-noise 1 --seed 41))
+$(eval $(call HDR_SCENE,hdr_window_3840x32,hdr_window,--width 3840 --height 32 --frames 3 \
+  --noise 3 --chroma-noise 1 --seed 42))
+$(eval $(call HDR_SCENE,hdr_light_up_64x32,hdr_lighting,--width 64 --height 32 --frames 10 \
+  --noise 4 --chroma-noise 2 --step 6:1.3 --seed 43))
+$(eval $(call HDR_SCENE,hdr_ramp_1024x32,hdr_ramp,--width 1024 --height 32 --frames 4 --seed 44))
+
 # noise figure at the top: static scene with 6 LSB of luma and chroma noise and its noise-free
 # planes
 $(TOP_SCENES)/noise_64x32.raw: dv/scenes/static.py dv/scenes/scene_common.py dv/top/rules.mk
