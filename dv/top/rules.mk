@@ -2,8 +2,9 @@ TOP_BUILD := $(BUILD)/top
 TOP_SCENES := $(TOP_BUILD)/scenes
 TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
   dv/top/model/egb_mask_model.cpp dv/top/model/egb_denoise_model.cpp \
+  dv/top/model/egb_hdr_model.cpp dv/top/model/egb_hdr_arith.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
-  dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp
+  dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp dv/model/egb_hdr_double.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
 # the input FIFO's drop pulse and the zone bank load, read by the harness
 TOP_PROBE := dv/top/egb_overflow_probe.sv dv/top/egb_overflow_probe_bind.sv \

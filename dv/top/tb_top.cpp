@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <memory>
 #include <random>
@@ -15,6 +16,8 @@
 #include "axi_mem.h"
 #include "case_file.h"
 #include "egb_double_model.h"
+#include "egb_hdr_double.h"
+#include "egb_hdr_model.h"
 #include "egb_model.h"
 #include "egb_reg_model.h"
 #include "egb_top_model.h"
@@ -90,11 +93,67 @@ struct ScheduledFault {
   VideoFault fault;
 };
 
+bool hdr_register(uint32_t addr) {
+  addr &= 0xFFC;
+  return (addr >= kRegHdrCtrl && addr <= kRegHdrGhost) ||
+         (addr >= kRegHdrCurve && addr <= reg_hdr_curve(kHdrKnots - 1));
+}
+
+const char* const kHdrEventNames[kHdrEvents] = {"start",      "miss",       "long_error",
+                                                "unmerged",   "short_drop", "off_drop"};
+
+// short-stream damage of one frame: the input faults, or a frame or line left
+// out, or a frame sent twice
+struct ShortFault {
+  enum Kind { kStream, kDropFrame, kExtraFrame, kDropLine };
+  uint32_t frame = 0;
+  Kind kind = kStream;
+  VideoFault fault{};
+  uint32_t line = 0;
+};
+
+// the short stream's timing against the long stream
+struct HdrDrive {
+  bool on = false;
+  uint32_t stagger = 0;
+  uint32_t offset = 0;
+  bool own_hblank = false;
+  uint32_t hblank = 0;
+  bool own_vblank = false;
+  uint32_t vblank = 0;
+  uint32_t short_gap = 0;
+  uint32_t long_gap = 0;
+};
+
+// a short frame waiting for its long frame's first beat
+struct ShortFrame {
+  uint32_t number = 0;
+  uint64_t long_index = 0;
+  VideoFrame frame;
+  std::vector<VideoFault> faults;
+  std::set<uint32_t> drop_lines;
+  bool drop = false;
+  bool extra = false;
+  uint32_t line_clocks = 0;
+};
+
+// gain (1023 / 16384^g) * Y^(g - 1) at every knot, Y = U / 4, as Q8.16
+uint32_t knot_gain(double gain) {
+  double scaled = std::nearbyint(gain * 65536.0);
+  if (scaled < 0.0) return 0;
+  return scaled > 16777215.0 ? 0xFFFFFF : static_cast<uint32_t>(scaled);
+}
+
+double knot_luma(int knot) {
+  int octave = knot / 4;
+  return std::ldexp(1.0 + (knot % 4) / 4.0, octave);
+}
+
 class Bench {
  public:
   Bench(const CaseFile& test, const std::string& scenes, uint32_t seed,
         int argc, char** argv)
-      : test_(test), seed_(seed), rng_(seed) {
+      : test_(test), seed_(seed), rng_(seed), gap_rng_(seed * 17 + 3) {
     context_.reset(new VerilatedContext);
     context_->commandArgs(argc, argv);
     context_->randReset(2);
@@ -174,6 +233,15 @@ class Bench {
     video.tuser = &top_->s_axis_video_tuser;
     video.tlast = &top_->s_axis_video_tlast;
     video_.reset(new VideoSource(video));
+    video_->on_offer = [this](uint64_t index, const VideoBeat& beat) { long_offered(index, beat); };
+
+    VideoSource::Port short_port;
+    short_port.tvalid = &top_->s_axis_short_tvalid;
+    short_port.tready = &top_->s_axis_short_tready;
+    short_port.tdata = &top_->s_axis_short_tdata;
+    short_port.tuser = &top_->s_axis_short_tuser;
+    short_port.tlast = &top_->s_axis_short_tlast;
+    short_.reset(new TimedVideoSource(short_port));
 
     StreamSink::Port sink;
     sink.tvalid = &top_->m_axis_video_tvalid;
@@ -193,7 +261,7 @@ class Bench {
       // kept without the model comparison too, for the blanking sweep
       if (beat.user) {
         output_starts_.push_back(cycle_);
-        backlog_.push_back(static_cast<int64_t>(video_->accepted.size()) -
+        backlog_.push_back(static_cast<int64_t>(fc_beats_at(cycle_ + 1)) -
                            static_cast<int64_t>(sink_->beats - 1));
       }
     };
@@ -205,6 +273,7 @@ class Bench {
       std::string message;
       if (!load_scene(scenes + "/" + scene + ".raw", scene_, message)) fail(message);
     }
+    parse_hdr(scenes + "/" + scene + ".short.raw");
     max_cycles_ = static_cast<uint64_t>(test.number("max_cycles", 3000000));
     progress_limit_ = static_cast<uint64_t>(test.number("progress_clocks", 200000));
     if (test.get("kind") != "registers") {
@@ -224,6 +293,7 @@ class Bench {
     timing_.vblank_lines = static_cast<uint32_t>(test.number("vblank", 4));
     timing_.line_clocks = static_cast<uint32_t>(test.number("line_clocks", 0));
     for (const std::string& text : test.all("fault")) parse_fault(text);
+    for (const std::string& text : test.all("short_fault")) parse_short_fault(text);
 
     model_.on_retire = [this](uint64_t frame) { retired_next_ = frame + 1; };
     hook_video_check();
@@ -231,6 +301,7 @@ class Bench {
     if (test.has("bypass_idle")) hook_bypass();
     if (test.has("mask_fg")) hook_mask();
     hook_mask_pairs();
+    hook_hdr_rounding();
 
     // start from a falling rst_n so that the asynchronous reset is seen
     top_->clk = 0;
@@ -307,7 +378,9 @@ class Bench {
     size_t accepted = video_->accepted.size();
     video_->before_edge();
     bool taken = video_->accepted.size() != accepted;
-    if (taken) block_output(video_->accepted.back());
+    size_t short_accepted = short_->accepted.size();
+    short_->before_edge(cycle_ + 1);
+    bool short_taken = short_->accepted.size() != short_accepted;
     if (block_left_ > 0 && --block_left_ == 0) sink_->blocked = false;
     if (sink_->beats != block_beats_) {
       block_beats_ = sink_->beats;
@@ -338,9 +411,10 @@ class Bench {
       swap_edges_.push_back(cycle_);
     }
 
-    settle_input_beat(taken);
+    settle_input_beats(taken, short_taken);
     apb_->after_edge();
     video_->after_edge();
+    short_->after_edge(cycle_ + 1);
     sink_->after_edge();
     if (!in_reset_) service_irq();
     model_.advance();
@@ -465,13 +539,16 @@ class Bench {
     }
   }
 
-  // out_block: tready held low for a number of clocks from an input beat,
-  // given by frame and beat from its start of frame
-  void block_output(const VideoBeat& beat) {
-    if (beat.user) {
+  // out_block: tready held low for a number of clocks from a beat at the
+  // frame controller's input, given by frame and beat from its start of
+  // frame. The beat is seen after its edge, so the first clock of the count
+  // is taken here, and a start of frame keeps the cycle ahead of that edge,
+  // as the output's starts do.
+  void block_output(bool user) {
+    if (user) {
       input_frame_++;
       input_beat_ = 0;
-      input_starts_.push_back(cycle_);
+      input_starts_.push_back(cycle_ - 1);
     } else {
       input_beat_++;
     }
@@ -486,9 +563,10 @@ class Bench {
         continue;
       }
       block_left_ = std::stoull(words[2]);
-      sink_->blocked = true;
       std::printf("  output blocked at input frame %" PRId64 " beat %" PRIu64 " for %" PRIu64
                   " clocks\n", input_frame_, input_beat_, block_left_);
+      sink_->blocked = true;
+      if (block_left_ > 0 && --block_left_ == 0) sink_->blocked = false;
     }
   }
 
@@ -537,17 +615,18 @@ class Bench {
     // before the first edge an asynchronous reset from a random start state is
     // only seen by the simulator at the first edge, so that cycle is skipped
     if (in_reset_ && cycle_ > 0) {
-      if (top_->s_axis_video_tready || top_->apb_pready ||
+      if (top_->s_axis_video_tready || top_->s_axis_short_tready || top_->apb_pready ||
           top_->m_axis_video_tvalid || top_->m_axi_model_arvalid ||
           top_->m_axi_model_awvalid || top_->m_axi_model_wvalid ||
           top_->m_axi_model_rready || top_->m_axi_model_bready ||
           top_->m_axi_mask_awvalid || top_->m_axi_mask_wvalid) {
         if (reset_errors_++ == 0) {
-          char text[160];
+          char text[180];
           std::snprintf(text, sizeof text,
-                        "a port is active in reset: tready %d pready %d tvalid %d ar %d aw %d w %d"
-                        " rready %d bready %d mask %d %d %d",
-                        top_->s_axis_video_tready, top_->apb_pready, top_->m_axis_video_tvalid,
+                        "a port is active in reset: tready %d short tready %d pready %d tvalid %d"
+                        " ar %d aw %d w %d rready %d bready %d mask %d %d %d",
+                        top_->s_axis_video_tready, top_->s_axis_short_tready, top_->apb_pready,
+                        top_->m_axis_video_tvalid,
                         top_->m_axi_model_arvalid, top_->m_axi_model_awvalid,
                         top_->m_axi_model_wvalid, top_->m_axi_model_rready,
                         top_->m_axi_model_bready, top_->m_axi_mask_awvalid,
@@ -565,6 +644,9 @@ class Bench {
     if (in_reset_) return;
     if (release_cycles_ > 3 && !top_->s_axis_video_tready) {
       if (tready_errors_++ == 0) fail("s_axis_video_tready low out of reset");
+    }
+    if (release_cycles_ > 3 && !top_->s_axis_short_tready) {
+      if (short_tready_errors_++ == 0) fail("s_axis_short_tready low out of reset");
     }
     release_cycles_++;
   }
@@ -757,7 +839,8 @@ class Bench {
 
   void apb_done(const ApbDriver::Transfer& transfer) {
     if (transfer.write && transfer.tag == kTagTest) {
-      bool config = regs_.readable(transfer.addr);
+      // the HDR registers commit at the long start of frame, exactly
+      bool config = regs_.readable(transfer.addr) && !hdr_register(transfer.addr);
       if (config && commits_unseen_ > 0) {
         fail("configuration write while a start of frame waits for its commit");
       }
@@ -838,19 +921,58 @@ class Bench {
     std::fwrite(&word, 4, 1, video_dump_);
   }
 
-  // The probe fires in the edge that transfers a dropped beat. That beat is
-  // left out of the model's input, and the block model sees the stream that
-  // the frame controller reads from the FIFO.
-  void settle_input_beat(bool taken) {
+  // Both streams' beats of this edge go into the merge model with the HDR
+  // shadow and HOLD as they stand ahead of this edge's APB write. The merge's
+  // output beats then reach the frame controller's FIFO in the edge the model
+  // gives them. The probe fires in the edge that writes a dropped beat, and
+  // that beat is left out of the block model's input.
+  void settle_input_beats(bool taken, bool short_taken) {
+    if (taken || short_taken) {
+      HdrBeat long_beat;
+      HdrBeat short_beat;
+      if (taken) {
+        const VideoBeat& beat = video_->accepted.back();
+        long_beat.data = beat.data;
+        long_beat.user = beat.user;
+        long_beat.last = beat.last;
+      }
+      if (short_taken) {
+        const VideoBeat& beat = short_->accepted.back();
+        short_beat.data = beat.data;
+        short_beat.user = beat.user;
+        short_beat.last = beat.last;
+        if (beat.user) short_starts_taken_++;
+      }
+      hdr_.clock(cycle_, taken ? &long_beat : nullptr, short_taken ? &short_beat : nullptr,
+                 regs_.hdr_shadow(), regs_.hold());
+      last_stream_beat_ = cycle_;
+    }
+
     uint64_t drops = probe_drops - probe_seen_;
     probe_seen_ = probe_drops;
-    if (drops > (taken ? 1u : 0u) && probe_errors_++ < 5) {
-      fail("input FIFO drop reported in an edge without a transfer");
+    uint64_t due = 0;
+    while (!hdr_.out.empty() && hdr_.out.front().cycle <= cycle_) {
+      HdrOut beat = hdr_.out.front();
+      hdr_.out.pop_front();
+      if ((beat.cycle < cycle_ || due > 0) && merge_errors_++ < 5) {
+        fail("merge model beat for edge " + std::to_string(beat.cycle) + " reached edge " +
+             std::to_string(cycle_) + (due > 0 ? " behind another beat" : ""));
+      }
+      due++;
+      frame_controller_beat(beat, drops > 0);
     }
-    if (!taken) return;
-    if (drops == 0) {
-      beat_accepted(video_->accepted.back());
-      count_produced(video_->accepted.back());
+    if (drops > due && probe_errors_++ < 5) {
+      fail("input FIFO drop reported in an edge without a beat at the frame controller's input");
+    }
+  }
+
+  void frame_controller_beat(const HdrOut& beat, bool dropped) {
+    fc_beats_++;
+    if (beat.merged) fc_merged_beats_++;
+    block_output(beat.user);
+    if (!dropped) {
+      beat_accepted(beat);
+      count_produced(beat);
       return;
     }
     overflow_dropped_++;
@@ -859,10 +981,20 @@ class Bench {
     last_drop_cycle_ = cycle_;
   }
 
+  // beats written to the frame controller's FIFO up to an edge
+  uint64_t fc_beats_at(uint64_t edge) const {
+    uint64_t count = fc_beats_;
+    for (const HdrOut& beat : hdr_.out) {
+      if (beat.cycle > edge) break;
+      count++;
+    }
+    return count;
+  }
+
   // Pixels that the frame controller makes of each kept beat under the line
   // rules, padding included, and starts of frame, over the last FIFO's worth
   // of kept beats.
-  void count_produced(const VideoBeat& beat) {
+  void count_produced(const HdrOut& beat) {
     uint32_t pixels = 0;
     if (beat.user) {
       Config cfg = regs_.committed().engine;
@@ -899,13 +1031,15 @@ class Bench {
     }
   }
 
-  void beat_accepted(const VideoBeat& beat) {
+  void beat_accepted(const HdrOut& beat) {
     dump_video(false, beat.data, beat.user, beat.last);
     InBeat in;
     in.data = beat.data;
     in.user = beat.user;
     in.last = beat.last;
+    in.merged = beat.merged;
     if (beat.user) {
+      fc_starts_++;
       bool held = regs_.hold();
       regs_.commit();
       model_.push_commit(regs_.committed(), held);
@@ -933,7 +1067,7 @@ class Bench {
   void hook_video_check() {
     video_check_.fail = [this](const std::string& text) { fail(text); };
     video_check_.more_output = [this] {
-      return !video_->idle() || model_.beats_pending() || model_.video_pending();
+      return !streams_idle() || model_.beats_pending() || model_.video_pending();
     };
     video_check_.on_beat = [this](const StreamBeat& seen, const OutBeat& expected) {
       note_output(seen, expected);
@@ -1416,6 +1550,9 @@ class Bench {
     gain_frame_.clear();
     enable_irq_ = false;
     video_->flush();
+    short_->flush();
+    short_pending_.clear();
+    hdr_.reset();
     sink_->reset();
     mem_->reset();
     mask_port_->reset();
@@ -1442,6 +1579,7 @@ class Bench {
     recent_start_count_ = 0;
     commits_taken_ = 0;
     commits_unseen_ = 0;
+    fc_starts_ = 0;
     read_frames_ = 0;
     last_read_addr_ = 0;
     top_->rst_n = 1;
@@ -1456,6 +1594,21 @@ class Bench {
   void randomize_config();
   VideoFrame next_frame(uint32_t index);
   void parse_fault(const std::string& text);
+  bool read_fault(const std::vector<std::string>& words, VideoFault& fault);
+  void parse_hdr(const std::string& short_scene);
+  void parse_short_fault(const std::string& text);
+  void push_long_frame(uint32_t number, const VideoTiming& timing,
+                       const std::vector<VideoFault>& faults);
+  void long_offered(uint64_t index, const VideoBeat& beat);
+  void schedule_short(const ShortFrame& item, uint64_t long_edge);
+  uint32_t draw_pair_gap(uint32_t percent, uint64_t& count);
+  bool streams_idle() const;
+  void wait_frame_starts(uint32_t number);
+  void write_between(uint32_t number);
+  void write_curve(uint32_t number);
+  void randomize_hdr();
+  void hook_hdr_rounding();
+  void check_hdr();
   bool drain();
   void overflow_window(uint32_t first, uint32_t count, uint32_t& frame_number);
   void run_tail(uint32_t first);
@@ -1511,11 +1664,46 @@ class Bench {
   std::unique_ptr<MaskCheck> mask_check_;
   std::unique_ptr<ApbDriver> apb_;
   std::unique_ptr<VideoSource> video_;
+  std::unique_ptr<TimedVideoSource> short_;
   std::unique_ptr<StreamSink> sink_;
   RegModel regs_;
   TopModel model_;
   std::vector<VideoFrame> scene_;
   std::vector<ScheduledFault> faults_;
+
+  // HDR merge: the model, the short stream and its frames
+  HdrModel hdr_;
+  HdrDrive drive_;
+  std::vector<VideoFrame> short_scene_;
+  std::vector<ShortFault> short_faults_;
+  std::deque<ShortFrame> short_pending_;
+  std::mt19937 gap_rng_;
+  // long frames by the number of their first beat, their first edges, the
+  // last beat with tuser of each, and the edges of the short frames' starts
+  std::map<uint64_t, uint32_t> long_first_;
+  std::map<uint32_t, uint64_t> long_edge_;
+  std::map<uint32_t, uint64_t> long_last_user_;
+  std::map<uint32_t, uint64_t> short_last_user_edge_;
+  std::vector<uint64_t> short_start_edges_;
+  uint64_t short_free_edge_ = 0;
+  uint64_t short_starts_taken_ = 0;
+  uint64_t long_gaps_ = 0;
+  uint64_t short_gaps_ = 0;
+  uint64_t last_stream_beat_ = 0;
+  uint64_t fc_beats_ = 0;
+  uint64_t fc_merged_beats_ = 0;
+  uint64_t fc_starts_ = 0;
+  uint64_t merge_errors_ = 0;
+  uint64_t short_tready_errors_ = 0;
+  struct Rounding {
+    bool on = false;
+    uint64_t pixels = 0;
+    double luma_sum = 0.0;
+    double chroma_sum = 0.0;
+    double luma_worst = 0.0;
+    double chroma_worst = 0.0;
+    uint64_t beyond = 0;
+  } rounding_;
   VideoTiming timing_;
   std::deque<StreamBeat> observed_;
   FILE* video_dump_ = nullptr;
@@ -1586,28 +1774,450 @@ void Bench::parse_fault(const std::string& text) {
   }
   ScheduledFault item;
   item.frame = static_cast<uint32_t>(std::stoul(words[0]));
+  if (read_fault(words, item.fault)) faults_.push_back(item);
+}
+
+// F KIND [LINE [LENGTH]]
+bool Bench::read_fault(const std::vector<std::string>& words, VideoFault& fault) {
   const std::string& kind = words[1];
+  VideoFault item;
   if (kind == "short_line") {
-    item.fault.kind = VideoFault::kShortLine;
+    item.kind = VideoFault::kShortLine;
   } else if (kind == "long_line") {
-    item.fault.kind = VideoFault::kLongLine;
+    item.kind = VideoFault::kLongLine;
   } else if (kind == "missing_last") {
-    item.fault.kind = VideoFault::kMissingLast;
+    item.kind = VideoFault::kMissingLast;
   } else if (kind == "extra_lines") {
-    item.fault.kind = VideoFault::kExtraLines;
+    item.kind = VideoFault::kExtraLines;
   } else if (kind == "truncate") {
-    item.fault.kind = VideoFault::kTruncate;
+    item.kind = VideoFault::kTruncate;
   } else if (kind == "truncate_last") {
-    item.fault.kind = VideoFault::kTruncateLast;
+    item.kind = VideoFault::kTruncateLast;
   } else if (kind == "user_mid_line") {
-    item.fault.kind = VideoFault::kUserMidLine;
+    item.kind = VideoFault::kUserMidLine;
   } else {
     fail("unknown fault " + kind);
+    return false;
+  }
+  if (words.size() > 2) item.line = static_cast<uint32_t>(std::stoul(words[2]));
+  if (words.size() > 3) item.length = static_cast<uint32_t>(std::stoul(words[3]));
+  fault = item;
+  return true;
+}
+
+// hdr: stagger=N short_hblank=H short_vblank=V short_gap=P long_gap=P short_offset=C
+void Bench::parse_hdr(const std::string& short_scene) {
+  // a line aimed at a frame that the case never sends would check nothing
+  uint32_t frames = static_cast<uint32_t>(test_.number("frames", 8));
+  for (const char* key : {"between_reg", "hdr_curve", "short_fault"}) {
+    for (const std::string& text : test_.all(key)) {
+      auto words = CaseFile::words(text);
+      bool shape = std::string(key) == "between_reg" ? words.size() == 3 : words.size() >= 2;
+      if (!shape || std::stoul(words[0]) >= frames) {
+        fail(std::string(key) + " needs a frame of the case and its arguments: " + text);
+      }
+    }
+  }
+  if (!test_.has("hdr")) {
+    for (const char* key : {"short_fault", "between_reg", "hdr_check"}) {
+      if (test_.has(key)) fail(std::string(key) + " needs the hdr key");
+    }
     return;
   }
-  if (words.size() > 2) item.fault.line = static_cast<uint32_t>(std::stoul(words[2]));
-  if (words.size() > 3) item.fault.length = static_cast<uint32_t>(std::stoul(words[3]));
-  faults_.push_back(item);
+  drive_.on = true;
+  bool stagger = false;
+  for (const auto& item : CaseFile::pairs(test_.get("hdr"))) {
+    uint32_t value = static_cast<uint32_t>(std::stoul(item.second));
+    if (item.first == "stagger") {
+      drive_.stagger = value;
+      stagger = true;
+    } else if (item.first == "short_hblank") {
+      drive_.own_hblank = true;
+      drive_.hblank = value;
+    } else if (item.first == "short_vblank") {
+      drive_.own_vblank = true;
+      drive_.vblank = value;
+    } else if (item.first == "short_gap") {
+      drive_.short_gap = value;
+    } else if (item.first == "long_gap") {
+      drive_.long_gap = value;
+    } else if (item.first == "short_offset") {
+      drive_.offset = value;
+    } else {
+      fail("hdr takes stagger, short_hblank, short_vblank, short_gap, long_gap and short_offset: " +
+           test_.get("hdr"));
+    }
+  }
+  if (!stagger) fail("hdr needs stagger=N");
+  if (drive_.short_gap > 100 || drive_.long_gap > 100) fail("hdr gaps are percentages");
+  if (drive_.long_gap) {
+    uint32_t percent = drive_.long_gap;
+    video_->pair_gap = [this, percent] { return draw_pair_gap(percent, long_gaps_); };
+  }
+  std::string message;
+  if (!load_scene(short_scene, short_scene_, message)) fail(message);
+}
+
+uint32_t Bench::draw_pair_gap(uint32_t percent, uint64_t& count) {
+  if (std::uniform_int_distribution<uint32_t>(0, 99)(gap_rng_) >= percent) return 0;
+  count++;
+  return std::uniform_int_distribution<uint32_t>(1, 3)(gap_rng_);
+}
+
+// short_fault: F KIND ARGS, the kinds of fault plus drop_frame, extra_frame and drop_line Y
+void Bench::parse_short_fault(const std::string& text) {
+  std::vector<std::string> words = CaseFile::words(text);
+  if (words.size() < 2) {
+    fail("bad short_fault line: " + text);
+    return;
+  }
+  ShortFault item;
+  item.frame = static_cast<uint32_t>(std::stoul(words[0]));
+  const std::string& kind = words[1];
+  if (kind == "drop_frame") {
+    item.kind = ShortFault::kDropFrame;
+  } else if (kind == "extra_frame") {
+    item.kind = ShortFault::kExtraFrame;
+  } else if (kind == "drop_line") {
+    item.kind = ShortFault::kDropLine;
+    if (words.size() != 3) {
+      fail("drop_line needs a line: " + text);
+      return;
+    }
+    item.line = static_cast<uint32_t>(std::stoul(words[2]));
+  } else if (read_fault(words, item.fault)) {
+    item.kind = ShortFault::kStream;
+  } else {
+    return;
+  }
+  short_faults_.push_back(item);
+}
+
+// a long frame, and with hdr its short frame, which is placed when the long
+// frame's first beat is offered
+void Bench::push_long_frame(uint32_t number, const VideoTiming& timing,
+                            const std::vector<VideoFault>& faults) {
+  VideoFrame frame = next_frame(number);
+  uint64_t first = video_->pushed();
+  uint64_t last_user = video_->last_user();
+  video_->push_frame(frame, timing, faults);
+  if (video_->pushed() != first) long_first_[first] = number;
+  if (video_->last_user() != last_user) long_last_user_[number] = video_->last_user();
+  if (!drive_.on || short_scene_.empty()) return;
+  if (video_->pushed() == first) {
+    fail("with hdr every long frame needs a beat, frame " + std::to_string(number) + " has none");
+    return;
+  }
+  ShortFrame item;
+  item.number = number;
+  item.long_index = first;
+  item.frame = fit_frame(short_scene_[number % short_scene_.size()], frame.width, frame.height);
+  item.line_clocks = timing.line_clocks ? timing.line_clocks : frame.width + timing.hblank;
+  for (const ShortFault& fault : short_faults_) {
+    if (fault.frame != number) continue;
+    switch (fault.kind) {
+      case ShortFault::kStream:
+        item.faults.push_back(fault.fault);
+        break;
+      case ShortFault::kDropFrame:
+        item.drop = true;
+        break;
+      case ShortFault::kExtraFrame:
+        item.extra = true;
+        break;
+      case ShortFault::kDropLine:
+        item.drop_lines.insert(fault.line);
+        break;
+    }
+  }
+  short_pending_.push_back(std::move(item));
+}
+
+// runs in the clock ahead of the edge that transfers the beat
+void Bench::long_offered(uint64_t index, const VideoBeat&) {
+  auto found = long_first_.find(index);
+  if (found == long_first_.end()) return;
+  uint64_t edge = cycle_ + 1;
+  long_edge_[found->second] = edge;
+  while (!short_pending_.empty() && short_pending_.front().long_index <= index) {
+    if (short_pending_.front().long_index == index) schedule_short(short_pending_.front(), edge);
+    short_pending_.pop_front();
+  }
+}
+
+// Short line y starts the stagger's long line periods and the offset after
+// long line y, or with its own blanking counted from the short frame's start.
+// A gap inside a pair delays the rest of its line, and a line never starts
+// before the one ahead of it has ended.
+void Bench::schedule_short(const ShortFrame& item, uint64_t long_edge) {
+  uint64_t start = long_edge + static_cast<uint64_t>(drive_.stagger) * item.line_clocks + drive_.offset;
+  start = std::max(start, short_free_edge_);
+  short_last_user_edge_[item.number] = 0;
+  if (item.drop) {
+    std::printf("  short frame %u not sent\n", item.number);
+    return;
+  }
+  uint32_t line_clocks = drive_.own_hblank ? item.frame.width + drive_.hblank : item.line_clocks;
+  std::vector<std::vector<VideoBeat>> lines = lay_out_frame(item.frame, item.faults);
+  for (int copy = 0; copy < (item.extra ? 2 : 1); copy++) {
+    uint64_t next = start;
+    for (size_t y = 0; y < lines.size(); y++) {
+      if (item.drop_lines.count(static_cast<uint32_t>(y))) continue;
+      uint64_t at = std::max(start + y * line_clocks, next);
+      for (size_t x = 0; x < lines[y].size(); x++) {
+        const VideoBeat& beat = lines[y][x];
+        if ((x & 1) && drive_.short_gap) at += draw_pair_gap(drive_.short_gap, short_gaps_);
+        short_->push_at(at, beat);
+        if (beat.user) {
+          short_start_edges_.push_back(at);
+          short_last_user_edge_[item.number] = at;
+        }
+        at++;
+      }
+      next = at;
+    }
+    // a second copy takes the line periods that follow the first copy's lines
+    uint64_t end = std::max(start + lines.size() * line_clocks, next);
+    short_free_edge_ = drive_.own_vblank ? end + static_cast<uint64_t>(drive_.vblank) * line_clocks
+                                         : next;
+    start = end;
+  }
+}
+
+bool Bench::streams_idle() const {
+  if (!video_->idle() || !short_->idle() || !short_pending_.empty() || !hdr_.out.empty()) {
+    return false;
+  }
+  // a pixel can wait for its partner for good, once both streams have stopped
+  return hdr_.pending() == 0 || cycle_ > last_stream_beat_ + HdrModel::kDelay + 2;
+}
+
+// Paced frames: every start of frame of the long frame and of its short frame
+// has left the merge, and the frame controller has started every frame that
+// it was given.
+void Bench::wait_frame_starts(uint32_t number) {
+  auto last = long_last_user_.find(number);
+  if (last != long_last_user_.end()) {
+    uint64_t index = last->second;
+    if (!wait_for([this, index] { return video_->done_below() > index; }, max_cycles_,
+                  "the long frame's start")) {
+      return;
+    }
+    uint64_t until = cycle_ + HdrModel::kDelay + 2;
+    wait_for([this, until] { return cycle_ >= until; }, max_cycles_, "the merge");
+  }
+  auto edge = short_last_user_edge_.find(number);
+  if (edge != short_last_user_edge_.end() && edge->second) {
+    uint64_t until = edge->second + HdrModel::kDelay + 2;
+    wait_for([this, until] { return cycle_ >= until; }, max_cycles_, "the short frame's start");
+  }
+  wait_for([this] { return starts_seen_ >= fc_starts_; }, max_cycles_, "the frame's start");
+}
+
+// between_reg: F ADDR VALUE, after long frame F's start of frame and before
+// short frame F's
+void Bench::write_between(uint32_t number) {
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  for (const std::string& text : test_.all("between_reg")) {
+    auto words = CaseFile::words(text);
+    if (words.size() != 3 || std::stoul(words[0]) != number) continue;
+    writes.push_back({static_cast<uint32_t>(std::stoul(words[1], nullptr, 0)),
+                      static_cast<uint32_t>(std::stoul(words[2], nullptr, 0))});
+  }
+  if (writes.empty()) return;
+  if (!wait_for([this, number] { return long_edge_.count(number) && cycle_ >= long_edge_[number]; },
+                max_cycles_, "the long start of frame of between_reg")) {
+    return;
+  }
+  uint64_t long_edge = long_edge_[number];
+  for (const auto& item : writes) write(item.first, item.second);
+  uint64_t done = cycle_;
+  auto next = std::lower_bound(short_start_edges_.begin(), short_start_edges_.end(), long_edge);
+  uint64_t short_edge = next == short_start_edges_.end() ? 0 : *next;
+  std::printf("  between_reg of frame %u: long start of frame at edge %" PRIu64
+              ", writes done at edge %" PRIu64 ", short start of frame at edge %" PRIu64 "\n",
+              number, long_edge, done, short_edge);
+  if (short_edge != 0 && short_edge <= done) {
+    fail("between_reg of frame " + std::to_string(number) +
+         " missed its window: done at edge " + std::to_string(done) +
+         ", short start of frame at edge " + std::to_string(short_edge));
+  }
+}
+
+// hdr_curve: F NAME [ARG], the 65 knots written before long frame F
+void Bench::write_curve(uint32_t number) {
+  for (const std::string& text : test_.all("hdr_curve")) {
+    auto words = CaseFile::words(text);
+    if (words.size() < 2 || std::stoul(words[0]) != number) continue;
+    const std::string& name = words[1];
+    uint32_t knots[kHdrKnots];
+    for (int knot = 0; knot < kHdrKnots; knot++) {
+      double luma = knot_luma(knot) / 4.0;
+      double gain = 0.0;
+      if (name == "reset") {
+        gain = 1023.0 * 2.0 / (128.0 * std::sqrt(knot_luma(knot)));
+      } else if (name == "power" && words.size() == 3) {
+        double power = std::stod(words[2]);
+        gain = 1023.0 / std::pow(16384.0, power) * std::pow(luma, power - 1.0);
+      } else if (name == "linear_cube") {
+        gain = luma <= 256.0 ? 1.0 : std::pow(luma / 256.0, -2.0 / 3.0);
+      } else {
+        fail("hdr_curve takes reset, power G and linear_cube: " + text);
+        return;
+      }
+      knots[knot] = knot_gain(gain);
+    }
+    for (int knot = 0; knot < kHdrKnots; knot++) write(reg_hdr_curve(knot), knots[knot]);
+    std::printf("  hdr_curve %s before frame %u: knots 0, 32 and 64 0x%06x 0x%06x 0x%06x\n",
+                text.substr(text.find(name)).c_str(), number, knots[0], knots[32], knots[64]);
+  }
+}
+
+// random HDR settings, limits of the commit included, and a few knots
+void Bench::randomize_hdr() {
+  auto draw = [this](uint32_t low, uint32_t high) {
+    return std::uniform_int_distribution<uint32_t>(low, high)(rng_);
+  };
+  uint32_t ratio = draw(0, 7) == 0 ? draw(0, 0x1FFF) : draw(0x100, 0x1000);
+  write(kRegHdrRatio, ratio);
+  write(kRegHdrBlend, draw(0, 1023) | (draw(0, 0xFFFF) << 16));
+  write(kRegHdrGhost, draw(0, 7) == 0 ? draw(0, 0x3FFF) : draw(0, 600));
+  uint32_t count = draw(0, 4);
+  for (uint32_t index = 0; index < count; index++) {
+    write(reg_hdr_curve(static_cast<int>(draw(0, kHdrKnots - 1))), draw(0, 0xFFFFFF));
+  }
+}
+
+// every merged pixel also through the merge in real arithmetic
+void Bench::hook_hdr_rounding() {
+  std::string check = test_.get("hdr_check");
+  if (check.empty()) return;
+  if (check != "rounding") {
+    fail("hdr_check takes rounding: " + check);
+    return;
+  }
+  rounding_.on = true;
+  hdr_.on_merged = [this](const HdrSettings& settings, const HdrPixel* pixels, int count,
+                          const uint32_t* out) {
+    HdrDoubleOut real[2];
+    hdr_double_merge(settings, pixels, count, real);
+    for (int index = 0; index < count; index++) {
+      double luma = static_cast<double>(out[index] & 0x3FF) - real[index].out_y;
+      double chroma = static_cast<double>((out[index] >> 10) & 0x3FF) - real[index].out_c;
+      rounding_.pixels++;
+      rounding_.luma_sum += luma;
+      rounding_.chroma_sum += chroma;
+      rounding_.luma_worst = std::max(rounding_.luma_worst, std::fabs(luma));
+      rounding_.chroma_worst = std::max(rounding_.chroma_worst, std::fabs(chroma));
+      if (std::fabs(luma) > 1.0 || std::fabs(chroma) > 1.0) {
+        if (rounding_.beyond++ < 5) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "merged pixel beyond 1 LSB of the real merge: short %u %u long %u %u%s,"
+                        " output %u %u, real %.4f %.4f",
+                        pixels[index].short_y, pixels[index].short_c, pixels[index].long_y,
+                        pixels[index].long_c, pixels[index].has_long ? "" : " (none)",
+                        out[index] & 0x3FF, (out[index] >> 10) & 0x3FF, real[index].out_y,
+                        real[index].out_c);
+          fail(text);
+        }
+      }
+    }
+  };
+}
+
+// merge counters, status bits and HDR_FRAME_COUNT against the model, and the
+// events a case asks for
+void Bench::check_hdr() {
+  std::string counts;
+  for (int event = 0; event < kHdrEvents; event++) {
+    counts += std::string(" ") + kHdrEventNames[event] + " " + std::to_string(hdr_.events[event]);
+  }
+  std::printf("  merge model: events%s, commits taken %" PRIu64 ", beats to the frame controller %"
+              PRIu64 " (%" PRIu64 " merged), short starts of frame taken %" PRIu64 "\n",
+              counts.c_str(), hdr_.commits_taken, fc_beats_, fc_merged_beats_, short_starts_taken_);
+  for (const std::string& text : hdr_.notes) fail("merge model: " + text);
+  if (drive_.long_gap || drive_.short_gap) {
+    std::printf("  pairs with a tvalid gap: long %" PRIu64 ", short %" PRIu64 "\n", long_gaps_,
+                short_gaps_);
+    if (drive_.long_gap && long_gaps_ == 0) fail("no gap inside a long pair");
+    if (drive_.short_gap && short_gaps_ == 0) fail("no gap inside a short pair");
+  }
+  if (short_->lost) fail(std::to_string(short_->lost) + " short beats offered with tready low");
+  if (short_->late) fail(std::to_string(short_->late) + " short beats offered after their edge");
+  if (!short_pending_.empty()) {
+    fail(std::to_string(short_pending_.size()) + " short frames never placed");
+  }
+
+  if (!timed_out_) {
+    uint32_t status = read(kRegIrqStatus);
+    for (int event = 0; event < kHdrEvents; event++) {
+      int bit = kEvHdrStart + event;
+      bool expected_bit = hdr_.events[event] != 0;
+      if (event != kHdrStart) {
+        uint32_t count = read(reg_counter(kEvHdrStart + event));
+        uint64_t expected = std::min<uint64_t>(hdr_.events[event], 0xFFFF);
+        std::printf("  HDR_%s count %u\n", kHdrEventNames[event], count);
+        if (count != expected) {
+          fail(std::string("HDR counter ") + kHdrEventNames[event] + " reads " +
+               std::to_string(count) + ", model " + std::to_string(expected));
+        }
+      }
+      if (((status >> bit) & 1) != (expected_bit ? 1u : 0u)) {
+        fail("IRQ_STATUS bit " + std::to_string(bit) + " reads " +
+             std::to_string((status >> bit) & 1) + ", model " + std::to_string(hdr_.events[event]) +
+             " events");
+      }
+    }
+    uint32_t frames = read(kRegHdrFrameCount);
+    std::printf("  HDR_FRAME_COUNT %u\n", frames);
+    if (frames != static_cast<uint32_t>(hdr_.commits_taken)) {
+      fail("HDR_FRAME_COUNT " + std::to_string(frames) + ", model " +
+           std::to_string(hdr_.commits_taken));
+    }
+  }
+
+  // expect_hdr: NAME OP N, repeated on a line or over lines
+  for (const std::string& text : test_.all("expect_hdr")) {
+    auto words = CaseFile::words(text);
+    if (words.empty() || words.size() % 3 != 0) {
+      fail("expect_hdr takes triples of name, operator and count: " + text);
+      continue;
+    }
+    for (size_t at = 0; at < words.size(); at += 3) {
+      int event = -1;
+      for (int index = 0; index < kHdrEvents; index++) {
+        if (words[at] == kHdrEventNames[index]) event = index;
+      }
+      const std::string& op = words[at + 1];
+      if (event < 0 || (op != "=" && op != ">" && op != ">=")) {
+        fail("expect_hdr: unknown event or operator in " + text);
+        continue;
+      }
+      uint64_t want = std::stoull(words[at + 2]);
+      uint64_t seen = hdr_.events[event];
+      bool ok = op == "=" ? seen == want : (op == ">" ? seen > want : seen >= want);
+      std::printf("  expect_hdr %s %s %" PRIu64 ": model %" PRIu64 "\n", words[at].c_str(),
+                  op.c_str(), want, seen);
+      if (!ok) {
+        fail("expect_hdr " + words[at] + " " + op + " " + std::to_string(want) + ", model " +
+             std::to_string(seen));
+      }
+    }
+  }
+
+  if (rounding_.on) {
+    double pixels = rounding_.pixels ? static_cast<double>(rounding_.pixels) : 1.0;
+    double luma = rounding_.luma_sum / pixels;
+    double chroma = rounding_.chroma_sum / pixels;
+    std::printf("  merge rounding over %" PRIu64 " pixels: mean error luma %+.4f chroma %+.4f LSB,"
+                " largest luma %.4f chroma %.4f LSB, %" PRIu64 " beyond 1 LSB\n",
+                rounding_.pixels, luma, chroma, rounding_.luma_worst, rounding_.chroma_worst,
+                rounding_.beyond);
+    if (rounding_.pixels == 0) fail("no merged pixel for the rounding check");
+    if (std::fabs(luma) > 0.05) fail("mean luma error of the merge beyond 0.05 LSB");
+    if (std::fabs(chroma) > 0.05) fail("mean chroma error of the merge beyond 0.05 LSB");
+  }
 }
 
 void Bench::write_config(bool first) {
@@ -1798,6 +2408,7 @@ void Bench::randomize_config() {
     write(kRegCtrl, ctrl);
   }
   randomize_mask_config(fields);
+  if (fields.count("hdr")) randomize_hdr();
 }
 
 VideoFrame Bench::next_frame(uint32_t index) {
@@ -1815,10 +2426,8 @@ void Bench::overflow_window(uint32_t first, uint32_t count, uint32_t& frame_numb
   uint64_t dropped_before = overflow_dropped_;
   size_t sent_before = video_->accepted.size();
   sink_->blocked = true;
-  for (uint32_t index = 0; index < count; index++) {
-    video_->push_frame(next_frame(first + index), timing_, {});
-  }
-  wait_for([this] { return video_->idle(); }, max_cycles_, "the frames sent to a blocked output");
+  for (uint32_t index = 0; index < count; index++) push_long_frame(first + index, timing_, {});
+  wait_for([this] { return streams_idle(); }, max_cycles_, "the frames sent to a blocked output");
   uint64_t settle = static_cast<uint64_t>(test_.number("overflow_settle", 5000));
   uint64_t until = cycle_ + settle;
   wait_for([this, until] { return cycle_ >= until; }, settle + 1, "the block to settle");
@@ -1862,7 +2471,7 @@ void Bench::run_tail(uint32_t first) {
   }
   if (tail_count_ < 4) fail("tail needs at least four frames");
 
-  if (!wait_for([this] { return video_->idle(); }, max_cycles_, "the case's own frames")) return;
+  if (!wait_for([this] { return streams_idle(); }, max_cycles_, "the case's own frames")) return;
   uint64_t clocks = recovery_clocks();
   uint64_t until = cycle_ + clocks;
   recovery_wait_ = true;
@@ -1878,9 +2487,7 @@ void Bench::run_tail(uint32_t first) {
   tail_height_ = regs_.committed().engine.height;
   tail_drops_before_ = overflow_dropped_;
   video_->clear_idle();
-  for (uint32_t index = 0; index < tail_count_; index++) {
-    video_->push_frame(next_frame(first + index), timing, {});
-  }
+  for (uint32_t index = 0; index < tail_count_; index++) push_long_frame(first + index, timing, {});
   bool started_tail =
       wait_for([this, sent] { return video_->accepted.size() > sent; }, 100, "the tail");
   recovery_wait_ = false;
@@ -1943,7 +2550,7 @@ bool Bench::drain() {
   bool compare = test_.number("compare", 1) != 0;
   auto quiet = [this, compare] {
     model_.advance();
-    bool done = video_->idle() && mem_->idle() && mask_port_->idle() && !apb_->busy() &&
+    bool done = streams_idle() && mem_->idle() && mask_port_->idle() && !apb_->busy() &&
                 !irq_busy_;
     if (compare) {
       compare_output();
@@ -1956,7 +2563,7 @@ bool Bench::drain() {
   if (!wait_for(quiet, max_cycles_, "the block to drain")) {
     std::printf("  not drained: video %d memory %d apb %d irq %d, model beats %d out %zu seen %zu"
                 " writes %d, DONE_COUNT %" PRIu64 " of %" PRIu64 "\n",
-                !video_->idle(), !mem_->idle(), apb_->busy(), irq_busy_,
+                !streams_idle(), !mem_->idle(), apb_->busy(), irq_busy_,
                 model_.beats_pending(), model_.out.size(), observed_.size(),
                 model_.writes_pending(), done_count_, model_.frames_ended() - ended_at_epoch_);
     return false;
@@ -2018,6 +2625,7 @@ void Bench::final_checks() {
   if (video_->lost) {
     fail(std::to_string(video_->lost) + " input beats offered with tready low");
   }
+  check_hdr();
   if (compare) {
     uint64_t ended = model_.frames_ended() - ended_at_epoch_;
     std::printf("  DONE_COUNT %" PRIu64 " for %" PRIu64 " frames ended, FRAME_DONE seen %" PRIu64
@@ -2268,7 +2876,7 @@ void Bench::check_backlog() {
 // reset values, read-write fields, clamps and unmapped addresses
 void Bench::check_registers() {
   if (read(kRegId) != kIdValue) fail("ID register");
-  if (read(kRegVersion) != 0x00010000) fail("VERSION register");
+  if (read(kRegVersion) != kVersionValue) fail("VERSION register");
   if (read(kRegGain) != kGainOne) fail("GAIN reset value");
   for (const auto& item : regs_.fields()) {
     uint32_t value = read(item.first);
@@ -2299,7 +2907,7 @@ void Bench::check_registers() {
   if (read(kRegDoneCount) != 0) fail("DONE_COUNT reset value");
   access(true, kRegDoneCount, 0xFFFFFFFFu);
   if (read(kRegDoneCount) != 0) fail("DONE_COUNT changed by a write");
-  for (uint32_t addr : {0x03Cu, 0x10Cu, 0x1FCu, 0x244u, 0xFFCu}) {
+  for (uint32_t addr : {0x024u, 0x03Cu, 0x0F4u, 0x10Cu, 0x1FCu, 0x244u, 0x310u, 0x504u, 0xFFCu}) {
     ApbDriver::Transfer transfer = access(false, addr);
     if (!transfer.error || transfer.rdata != 0) fail("unmapped read did not fail");
   }
@@ -2308,6 +2916,12 @@ void Bench::check_registers() {
   for (int event = kEvOverflow; event <= kEvMaskError; event++) {
     if (read(reg_counter(event)) != 0) fail("counter reset value");
   }
+  for (int event = kHdrMiss; event < kHdrEvents; event++) {
+    if (read(reg_counter(kEvHdrStart + event)) != 0) fail("HDR counter reset value");
+  }
+  if (read(kRegHdrFrameCount) != 0) fail("HDR_FRAME_COUNT reset value");
+  access(true, kRegHdrFrameCount, 0xFFFFFFFFu);
+  if (read(kRegHdrFrameCount) != 0) fail("HDR_FRAME_COUNT changed by a write");
 }
 
 // Zone count reads in a window around each load of the readable zone bank. The last load
@@ -2403,9 +3017,8 @@ int Bench::run() {
 
   uint32_t frames = static_cast<uint32_t>(test_.number("frames", 8));
   bool paced = test_.has("random") || test_.has("reset") || test_.has("frame_reg") ||
-               test_.number("paced", 0);
+               test_.has("hdr_curve") || test_.number("paced", 0);
   std::vector<std::string> resets = test_.all("reset");
-  uint64_t commits_wanted = 0;
   std::vector<std::string> window = CaseFile::words(test_.get("overflow"));
   if (!window.empty() && (window.size() != 2 || paced || !faults_.empty())) {
     fail("overflow needs the first frame and the number of frames, unpaced and without faults");
@@ -2423,11 +3036,10 @@ int Bench::run() {
         write(std::stoul(words[1], nullptr, 0), std::stoul(words[2], nullptr, 0));
       }
     }
+    write_curve(frame);
     std::vector<VideoFault> faults;
     for (const ScheduledFault& item : faults_) {
-      if (item.frame != frame) continue;
-      faults.push_back(item.fault);
-      if (item.fault.kind == VideoFault::kUserMidLine) commits_wanted++;
+      if (item.frame == frame) faults.push_back(item.fault);
     }
     for (const std::string& text : test_.all("idle_before")) {
       auto words = CaseFile::words(text);
@@ -2454,7 +3066,7 @@ int Bench::run() {
         }
       }
     }
-    video_->push_frame(next_frame(frame), timing, faults);
+    push_long_frame(frame, timing, faults);
     // gap_after replaces the rest of a cut line and the vertical blanking
     for (const std::string& text : test_.all("gap_after")) {
       auto words = CaseFile::words(text);
@@ -2463,43 +3075,73 @@ int Bench::run() {
         video_->push_idle(static_cast<uint32_t>(std::stoul(words[1])));
       }
     }
-    commits_wanted++;
+    write_between(frame);
     if (!paced) continue;
 
-    wait_for([this, commits_wanted] { return starts_seen_ >= commits_wanted; }, max_cycles_,
-             "the frame's start");
+    wait_frame_starts(frame);
     for (const std::string& text : resets) {
       auto words = CaseFile::words(text);
       if (words.size() < 2 || std::stoul(words[0]) != frame) continue;
       uint64_t until = cycle_ + std::stoull(words[1]);
       wait_for([this, until] { return cycle_ >= until; }, max_cycles_, "reset point");
       apply_reset(static_cast<uint32_t>(test_.number("reset_cycles", 6)));
-      if (words.size() > 2 && words[2] == "first_cycle") {
-        // a start of frame and an apb read both offered from the release on
+      std::set<std::string> first(words.begin() + 2, words.end());
+      for (const std::string& word : first) {
+        if (word != "first_cycle" && word != "first_cycle_short") {
+          fail("reset takes first_cycle and first_cycle_short: " + text);
+        }
+      }
+      uint64_t release = cycle_;
+      size_t short_taken = short_->accepted.size();
+      if (first.count("first_cycle_short")) {
+        // a short start of frame offered from the release on, as the long one below
+        VideoBeat beat;
+        beat.data = video_data(200, 512);
+        beat.user = true;
+        beat.wait_ready = true;
+        short_->push_at(cycle_ + 2, beat);
+        short_free_edge_ = cycle_ + 3;
+      }
+      if (first.count("first_cycle")) {
+        // A start of frame and an apb read both offered from the release on. The
+        // beat's partner follows it, because the merge holds the first pixel of a
+        // pair until the second arrives.
         VideoBeat beat;
         beat.data = video_data(300, 512);
         beat.user = true;
         beat.wait_ready = true;
+        uint64_t index = video_->pushed();
+        video_->push(beat);
+        beat.user = false;
         video_->push(beat);
         uint64_t id = apb_->post(false, kRegId);
-        uint64_t release = cycle_;
         wait_for([this, id] { return results_.count(id) != 0; }, 100, "first apb read");
         if (results_[id].rdata != kIdValue || results_[id].error) fail("first read after reset");
         if (results_[id].wait_cycles > 4) fail("first read after reset took too long");
         results_.erase(id);
-        wait_for([this] { return video_->accepted.size() > 0 && video_->idle(); }, 100,
-                 "first beat after reset");
-        std::printf("  first beat after reset taken %" PRIu64 " cycles after the release\n",
-                    cycle_ - release);
+        if (wait_for([this, index] { return video_->done_below() > index; }, 100,
+                     "first beat after reset")) {
+          std::printf("  first beat after reset taken %" PRIu64 " cycles after the release\n",
+                      cycle_ - release);
+        }
+        wait_for([this] { return video_->idle(); }, 100, "second beat after reset");
+      }
+      if (first.count("first_cycle_short")) {
+        if (wait_for([this, short_taken] { return short_->accepted.size() > short_taken; }, 100,
+                     "first short beat after reset")) {
+          std::printf("  first short beat after reset taken %" PRIu64
+                      " cycles after the release\n",
+                      short_->accepted_edges.back() - release);
+        }
+      }
+      if (first.count("first_cycle")) {
         // that beat opened a frame of the reset size, cut by the next one
-        commits_wanted = 1;
         first_access_checks_++;
         enable_irq_ = true;
         write(kRegIrqEnable, 0x3);
         wait_for([this] { return starts_seen_ >= 1; }, 10000, "commit of the first beat");
         write_config(false);
       } else {
-        commits_wanted = 0;
         write_config(true);
       }
     }
