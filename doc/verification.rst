@@ -238,6 +238,9 @@ longest first, by ``dv/top/case_costs.txt``. Every case checks the following:
   with its frame and line. Bypass lines and lines cut by a reset are exempt.
 * OVERFLOW equals the beats dropped and DONE_COUNT follows the frames done,
   as described below.
+* The five HDR counters, HDR_FRAME_COUNT and IRQ_STATUS bits 10 to 15 equal
+  the merge model's events and commits at the end (`HDR merge in the
+  harness`_).
 * No 200,000 clocks pass with ``m_axis_video_tready`` high and no beat taken
   while the model still expects beats.
 
@@ -325,6 +328,52 @@ Case keys
    * - ``counter_poll``, ``progress_clocks``
      - the counter poll period and the output watchdog's limit, 0 to turn
        either off
+   * - ``reset: F CYCLE [first_cycle] [first_cycle_short]``
+     - reset asserted CYCLE clocks after frame F's FRAME_START is seen. With
+       ``first_cycle`` a long start of frame and an ID read are offered from
+       the release on, the start of frame followed by its partner pixel,
+       because the merge holds the first pixel of a pair until the second
+       arrives. With ``first_cycle_short`` a short start of frame is offered
+       from the release on
+   * - ``hdr: stagger=N [short_hblank=H] [short_vblank=V] [short_gap=P]
+       [long_gap=P] [short_offset=C]``
+     - ``s_axis_short`` sends the frames of the scene's ``.short.raw`` file,
+       fitted to the frame size like the long scene. Short frame F starts N
+       long line periods and C clocks after long frame F, and its line y
+       starts N line periods and C clocks after long line y. With
+       ``short_hblank`` the short lines are W + H clocks apart. With
+       ``short_vblank`` a short frame starts no earlier than V short line
+       periods after the last line period of the one before. ``short_gap``
+       and ``long_gap`` put a ``tvalid`` gap of 1 to 3 clocks between the
+       two beats of P percent of the pairs, drawn from the seed, and a case
+       that asks for gaps fails when none was drawn. Without the key
+       ``s_axis_short_tvalid`` stays low
+   * - ``between_reg: F ADDR VALUE``
+     - written once long frame F's start of frame has been transferred. The
+       case fails unless the write completes before the next short start of
+       frame
+   * - ``hdr_curve: F NAME [ARG]``
+     - the 65 knots written before long frame F: ``reset`` (the reset
+       values' power law), ``power G`` (gain (1023 / 16384^G) * Y^(G - 1)
+       with Y = U_k / 4) or ``linear_cube`` (gain 1 up to Y = 256 and (Y /
+       256)^(-2/3) above), each as Q8.16 rounded half to even
+   * - ``random: ... hdr``
+     - before every frame also RATIO (one draw in eight over the whole
+       field, past the limits), KNEE, SLOPE, GHOST and up to four knots
+   * - ``short_fault: F KIND ARGS``
+     - the kinds of ``fault`` on short frame F, and ``drop_frame`` (frame F
+       not sent), ``extra_frame`` (frame F sent again in the line periods
+       that follow its own) and ``drop_line Y``. ``fault`` acts on the long
+       stream
+   * - ``hdr_check: rounding``
+     - every pixel that the merge model merges is also merged in real
+       arithmetic. The case fails unless every output is within 1 LSB and
+       the signed mean error of luma and of chroma within 0.05 LSB
+   * - ``expect_hdr: NAME OP N ...``
+     - bounds on the merge model's events at the end (``start``, ``miss``,
+       ``long_error``, ``unmerged``, ``short_drop``, ``off_drop``, with
+       ``=``, ``>`` or ``>=``), so a case fails when its scenario did not
+       happen
 
 A mask burst belongs to the oldest open model frame whose mask image or tile
 table holds its first word and has not yet been written there, but never to a
@@ -564,8 +613,8 @@ which ``overflow_d`` is high (`Video streams and frames`, Input FIFO and
 overflow), the probe calls the harness through DPI-C, which leaves that beat
 out of the block model's input and adds one to the expected OVERFLOW. A frame
 with dropped beats is compared like any other, and no case restarts the model
-from the memory image. A probe call in a clock without a transfer fails the
-case. A netlist has no frame controller to bind to, so a gate-level run that
+from the memory image. A probe call in a clock in which the merge model sends
+no beat to the frame controller fails the case. A netlist has no frame controller to bind to, so a gate-level run that
 overflows fails on OVERFLOW.
 
 A tail leaves the input idle for the recovery time ``T`` of Video streams and
@@ -581,6 +630,28 @@ earlier frame must be done within ``T`` of it, so the output watchdog is
 paused from the end of the case's own frames to the tail's first beat. The
 good frames must not overflow and must match the model. Every case that
 overflows has a tail and ``mask: check``.
+
+HDR merge in the harness
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The beats that both input streams transfer in a clock go into the merge model
+with the HDR shadow and CTRL.HOLD as they stand before an APB write that
+completes in that clock. The merge model's output beats reach the frame
+controller's FIFO in the clock that the model gives them, and from there they
+take the path that input beats took before the merge: the commit of the
+engine registers at a beat with ``tuser``, the block model's input with the
+merge's mark, the overflow probe, ``out_block`` and the recovery time's
+terms. The HDR registers commit exactly at the long start of frame inside the
+merge model, so they are exempt from the rule that no configuration write
+completes between a start of frame entering the frame controller and its
+FRAME_START being seen.
+
+A short frame is placed on its clock edges when its long frame's first beat
+is offered. In cases that write registers between frames, the next long frame
+is sent once every start of frame of the last long frame and of its short
+frame has left the merge and FRAME_START has been seen for every start of
+frame that the frame controller received. A pixel that waits for its partner
+after both streams have stopped does not keep the run from draining.
 
 Frame done
 ~~~~~~~~~~
