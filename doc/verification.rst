@@ -353,10 +353,11 @@ Case keys
        case fails unless the write completes before the next short start of
        frame
    * - ``hdr_curve: F NAME [ARG]``
-     - the 65 knots written before long frame F: ``reset`` (the reset
-       values' power law), ``power G`` (gain (1023 / 16384^G) * Y^(G - 1)
-       with Y = U_k / 4) or ``linear_cube`` (gain 1 up to Y = 256 and (Y /
-       256)^(-2/3) above), each as Q8.16 rounded half to even
+     - the 65 knots written before long frame F, each the gain at the
+       knot's merged luma Y as Q8.16 rounded half to even: ``reset`` (the
+       reset values' power law), ``power G`` (gain (1023 / 16384^G) * Y^(G -
+       1)) or ``linear_cube`` (gain 1 up to Y = 256 and (Y / 256)^(-2/3)
+       above)
    * - ``random: ... hdr``
      - before every frame also RATIO (one draw in eight over the whole
        field, past the limits), KNEE, SLOPE, GHOST and up to four knots

@@ -137,17 +137,15 @@ struct ShortFrame {
   uint32_t line_clocks = 0;
 };
 
-// gain (1023 / 16384^g) * Y^(g - 1) at every knot, Y = U / 4, as Q8.16
+// a knot's gain as Q8.16, rounded half to even
 uint32_t knot_gain(double gain) {
   double scaled = std::nearbyint(gain * 65536.0);
   if (scaled < 0.0) return 0;
   return scaled > 16777215.0 ? 0xFFFFFF : static_cast<uint32_t>(scaled);
 }
 
-double knot_luma(int knot) {
-  int octave = knot / 4;
-  return std::ldexp(1.0 + (knot % 4) / 4.0, octave);
-}
+// merged luma of a knot, 0.25 to 16,384
+double knot_luma(int knot) { return std::ldexp(1.0 + (knot % 4) / 4.0, knot / 4 - 2); }
 
 class Bench {
  public:
@@ -2052,10 +2050,10 @@ void Bench::write_curve(uint32_t number) {
     const std::string& name = words[1];
     uint32_t knots[kHdrKnots];
     for (int knot = 0; knot < kHdrKnots; knot++) {
-      double luma = knot_luma(knot) / 4.0;
+      double luma = knot_luma(knot);
       double gain = 0.0;
       if (name == "reset") {
-        gain = 1023.0 * 2.0 / (128.0 * std::sqrt(knot_luma(knot)));
+        gain = 1023.0 / (128.0 * std::sqrt(luma));
       } else if (name == "power" && words.size() == 3) {
         double power = std::stod(words[2]);
         gain = 1023.0 / std::pow(16384.0, power) * std::pow(luma, power - 1.0);
@@ -2488,8 +2486,19 @@ void Bench::run_tail(uint32_t first) {
   tail_drops_before_ = overflow_dropped_;
   video_->clear_idle();
   for (uint32_t index = 0; index < tail_count_; index++) push_long_frame(first + index, timing, {});
+  uint64_t before = fc_beats_;
   bool started_tail =
       wait_for([this, sent] { return video_->accepted.size() > sent; }, 100, "the tail");
+  // the time counts from the tail's first beat at the frame controller, behind the merge and
+  // with HDR behind the short stream's stagger
+  uint64_t merge_clocks = HdrModel::kDelay + 2;
+  if (drive_.on) {
+    uint32_t line_clocks = timing.line_clocks ? timing.line_clocks : width_max_ + timing.hblank;
+    if (drive_.own_hblank) line_clocks = std::max(line_clocks, width_max_ + drive_.hblank);
+    merge_clocks += static_cast<uint64_t>(drive_.stagger + 1) * line_clocks + drive_.offset;
+  }
+  started_tail = started_tail && wait_for([this, before] { return fc_beats_ > before; },
+                                          merge_clocks, "the tail behind the merge");
   recovery_wait_ = false;
   if (!started_tail) return;
   uint64_t again = recovery_clocks();
