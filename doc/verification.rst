@@ -338,10 +338,10 @@ Case keys
    * - ``hdr: stagger=N [short_hblank=H] [short_vblank=V] [short_gap=P]
        [long_gap=P] [short_offset=C]``
      - ``s_axis_short`` sends the frames of the scene's ``.short.raw`` file,
-       fitted to the frame size like the long scene. Short frame F starts N
-       long line periods and C clocks after long frame F, and its line y
-       starts N line periods and C clocks after long line y. With
-       ``short_hblank`` the short lines are W + H clocks apart. With
+       fitted to the frame size like the long scene. Short line y starts N
+       long line periods and C clocks after long line y, and so does the
+       short frame. With ``short_hblank`` the short lines are W + H clocks
+       apart from the short frame's start on. With
        ``short_vblank`` a short frame starts no earlier than V short line
        periods after the last line period of the one before. ``short_gap``
        and ``long_gap`` put a ``tvalid`` gap of 1 to 3 clocks between the
@@ -615,8 +615,8 @@ overflow), the probe calls the harness through DPI-C, which leaves that beat
 out of the block model's input and adds one to the expected OVERFLOW. A frame
 with dropped beats is compared like any other, and no case restarts the model
 from the memory image. A probe call in a clock in which the merge model sends
-no beat to the frame controller fails the case. A netlist has no frame controller to bind to, so a gate-level run that
-overflows fails on OVERFLOW.
+no beat to the frame controller fails the case. A netlist has no frame
+controller to bind to, so a gate-level run that overflows fails on OVERFLOW.
 
 A tail leaves the input idle for the recovery time ``T`` of Video streams and
 frames, Completion with the input idle, and then sends N good frames (at least
@@ -638,11 +638,10 @@ HDR merge in the harness
 The beats that both input streams transfer in a clock go into the merge model
 with the HDR shadow and CTRL.HOLD as they stand before an APB write that
 completes in that clock. The merge model's output beats reach the frame
-controller's FIFO in the clock that the model gives them, and from there they
-take the path that input beats took before the merge: the commit of the
-engine registers at a beat with ``tuser``, the block model's input with the
-merge's mark, the overflow probe, ``out_block`` and the recovery time's
-terms. The HDR registers commit exactly at the long start of frame inside the
+controller's FIFO in the clock that the model gives them. These beats drive
+the commit of the engine registers at a beat with ``tuser``, the block
+model's input with the merge's mark, the overflow probe, ``out_block`` and
+the recovery time's terms. The HDR registers commit exactly at the long start of frame inside the
 merge model, so they are exempt from the rule that no configuration write
 completes between a start of frame entering the frame controller and its
 FRAME_START being seen.
