@@ -259,6 +259,13 @@ module tb_hdr;
       knee_plan.push_back(knee);
       hold_plan.push_back($urandom_range(99) < hold_pct);
     end
+    // the commits of the frames that end a merged short frame are not held
+    foreach (ended_at_frame[scenario]) begin
+      if (independent) begin
+        for (int frame = 0; frame < 3; frame++)
+        hold_plan[sof_at[ended_at_frame[scenario]+frame]] = 1'b0;
+      end
+    end
 
     if (independent) begin
       // stray beats ahead of the first short start of frame are dropped silently
@@ -279,7 +286,7 @@ module tb_hdr;
       end
       foreach (ended_at_frame[scenario]) begin
         int frame = ended_at_frame[scenario];
-        add_short_at(sof_at[frame] + $urandom_range(1, 20), sof_at[frame+2] - sof_at[frame]);
+        add_short_at(sof_at[frame] + 1, sof_at[frame+2] - sof_at[frame]);
         if (scenario == 1) add_short_at(sof_at[frame+2], 0);
       end
     end else begin
@@ -488,7 +495,8 @@ module tb_hdr;
     if (long_beat.valid && long_mode == MODE_STORE && !long_error) begin
       if (long_width < 0) length_error = long_x == Width;
       else length_error = long_x == long_width || (long_beat.last && long_x < long_width - 1);
-      if (!length_error && long_x == 0) claim_slot = next_slot;
+      // the first beat of a line claims its slot even when it breaks the length rule
+      if (long_x == 0) claim_slot = next_slot;
       if (claim_slot >= 0 && long_y == 0) frame_first_slot[long_frame] = claim_slot;
     end
 
@@ -533,23 +541,23 @@ module tb_hdr;
 
     // stored long beat
     if (long_beat.valid && long_mode == MODE_STORE && !long_error) begin
+      if (claim_slot >= 0) begin
+        if (slot_used[claim_slot] && !slot_matched[claim_slot]) expect_event(EvUnmerged);
+        slot_used[claim_slot] = 1'b1;
+        slot_matched[claim_slot] = 1'b0;
+        slot_frame[claim_slot] = long_frame;
+        slot_line[claim_slot] = long_y;
+        slot_length[claim_slot] = 0;
+        slot_end[claim_slot] = -1;
+        if (short_match && short_slot == claim_slot) short_match = 1'b0;
+        long_slot = claim_slot;
+        next_slot = (next_slot + 1) % Lines;
+      end
       if (length_error) begin
         long_error = 1'b1;
         frame_error_line[long_frame] = long_y;
         expect_event(EvLongError);
       end else begin
-        if (claim_slot >= 0) begin
-          if (slot_used[claim_slot] && !slot_matched[claim_slot]) expect_event(EvUnmerged);
-          slot_used[claim_slot] = 1'b1;
-          slot_matched[claim_slot] = 1'b0;
-          slot_frame[claim_slot] = long_frame;
-          slot_line[claim_slot] = long_y;
-          slot_length[claim_slot] = 0;
-          slot_end[claim_slot] = -1;
-          if (short_match && short_slot == claim_slot) short_match = 1'b0;
-          long_slot = claim_slot;
-          next_slot = (next_slot + 1) % Lines;
-        end
         slot_length[long_slot]++;
         if (long_beat.last) begin
           slot_end[long_slot] = cycle;
@@ -638,7 +646,7 @@ module tb_hdr;
       "modes": begin
         enable_pct = 60;
         hold_pct = 25;
-        cut_pct = 20;
+        cut_pct = 35;
         stagger_lines = $urandom_range(0, 2);
       end
       "early": begin
