@@ -18,9 +18,9 @@ KNOT_W = 24
 def entries():
     values = []
     for knot in range(KNOTS):
-        exponent, mantissa = divmod(knot, 4)
-        position = (2.0 ** exponent) * (1.0 + mantissa / 4.0)
-        exact = 2.0 ** 16 * 1023.0 * 2.0 / (128.0 * math.sqrt(position))
+        octave, mantissa = divmod(knot, 4)
+        luma = (2.0 ** (octave - 2)) * (1.0 + mantissa / 4.0)
+        exact = 2.0 ** 16 * 1023.0 / (128.0 * math.sqrt(luma))
         # round() on a float rounds half to even
         values.append(int(round(exact)))
     for value in values:
