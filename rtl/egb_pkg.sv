@@ -269,7 +269,6 @@ package egb_pkg;
   localparam int unsigned HDR_LINES = 16;
   localparam int unsigned HDR_DELAY = 26;
   localparam int unsigned HDR_RATIO_W = 13;
-  localparam int unsigned HDR_RATIO_FRAC = 8;
   localparam logic [HDR_RATIO_W-1:0] HDR_RATIO_MIN = 13'h0100;
   localparam logic [HDR_RATIO_W-1:0] HDR_RATIO_MAX = 13'h1000;
   localparam int unsigned HDR_SLOPE_W = 16;
