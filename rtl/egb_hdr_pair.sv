@@ -32,6 +32,11 @@ module egb_hdr_pair
   localparam int unsigned STAGES = HDR_MERGE_STAGES;
   localparam int unsigned EXT_W = AXIS_DATA_W - HDR_PIX_W;
 
+  // the input register, the store, the pair register, the datapath and the output register
+  if (1 + WAIT + 1 + STAGES + 1 != HDR_DELAY) begin : g_delay_bad
+    $error("the merge pipeline does not add up to HDR_DELAY");
+  end
+
   typedef struct packed {
     logic                   user;
     logic                   last;
