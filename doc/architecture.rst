@@ -523,17 +523,17 @@ Long beats of stored frames pass an input register and are checked there
 against the length rule (Staggered HDR merge, Line store). The first beat of
 each line claims the store's next slot with the tag of the frame's sequence
 number (``HDR_SEQ_W`` bits, one count per stored frame) and the line number,
-and the beat with ``tlast`` ends the line. The first beat claims its slot
-even when it breaks the rule itself. A line that ends early is written up to
-its ``tlast``, which ends its slot. A line that runs past its length is given
-to the store as an abort at the beat that shows it, without that beat's
-pixel, so its slot is left not ended where the specification ends it at the
-line's ``tlast``. No output or count can tell the two apart, because the
-error line's short line is never allowed to match. The frame stores nothing
-after the error line. A long start of frame that cuts an open line also gives an
-abort, except when the new frame is stored, because its claim in the same
-clock takes the store's write side. The unit keeps the slot of line 0, the
-frame's error flag and the line of the error.
+and the beat with ``tlast`` ends the line. The first beat claims its slot even
+when it breaks the rule itself. A line that ends early is written up to its
+``tlast``, which ends its slot. A line that runs past its length is given to
+the store as an abort at the beat that shows it, without that beat's pixel, so
+its slot is left not ended where the specification ends it at the line's
+``tlast``. No output or count can tell the two apart, because the error line's
+short line is never allowed to match. The frame stores nothing after the error
+line. A long start of frame that cuts an open line also gives an abort, except
+when the new frame is stored, because its claim in the same clock takes the
+store's write side. The unit keeps the slot of line 0, the frame's error flag
+and the line of the error.
 
 Short lines
 ~~~~~~~~~~~
