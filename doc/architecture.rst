@@ -1,7 +1,8 @@
 Microarchitecture
 =================
 
-Eggplant-BGS takes the ISP's 4:2:2 stream at one pixel per clock, reads each
+Eggplant-BGS takes the ISP's 4:2:2 stream at one pixel per clock, or the two
+exposures of a staggered-HDR sensor merged into one such stream, reads each
 pixel pair's mixture record from DRAM a line ahead, classifies and updates the
 pixel in a fixed-latency engine, writes the record back in place and sends the
 pixel through the denoise blender to the output stream. Everything runs on one
@@ -10,7 +11,10 @@ through ``egb_reset_sync``. There are no clock-domain crossings.
 
 ::
 
-  s_axis_video -> frame_ctrl (FIFO, checks, line map, zones) -> engine -> chain entry
+  s_axis_video -+-> hdr (line store, merge, tone curve)
+  s_axis_short -+      |
+                       v
+                 frame_ctrl (FIFO, checks, line map, zones) -> engine -> chain entry
                      |   ^ line done          |    ^    |  \
                      |   |                    |    |    |   +-> tracker (gain for next frame)
    apb -> regs <-----+   |           records  |    |    v
@@ -36,6 +40,12 @@ Units
    * - Module
      - Unit
      - Contents
+   * - ``egb_hdr``
+     - HDR merge
+     - frame modes of both streams, settings copies, length checks, the long
+       line store (``egb_hdr_store``), pair assembly and output
+       (``egb_hdr_pair``), and the merge and tone curve datapath
+       (``egb_hdr_merge``, ``egb_hdr_curve``) at a fixed delay of 26 clocks
    * - ``egb_frame_ctrl``
      - frame controller and input stage
      - input FIFO (4,096 pixels), overflow drop and count, line and frame
@@ -368,8 +378,12 @@ Memories
    * - Memory
      - Organization
      - Macros (``make synth``)
+   * - HDR line store
+     - word 0 of each of ``HDR_LINES`` slots in flops, 5,104 words of twelve
+       20-bit pixels in one ``egb_ram_1p``
+     - 20 fakeram7_256x256
    * - input FIFO
-     - 373 words of eleven 22-bit entries in one ``egb_ram_1p``, with staging
+     - 373 words of eleven 23-bit entries in one ``egb_ram_1p``, with staging
        registers so that one push and one pop can happen every clock
      - two fakeram7_256x256
    * - fetch buffer
@@ -405,7 +419,7 @@ Memories
      - flops
      -
 
-The whole block holds 47 fakeram7_256x256, ten fakeram7_64x256 and two
+The whole block holds 67 fakeram7_256x256, ten fakeram7_64x256 and two
 fakeram7_128x64 (``make synth``).
 
 Fence
@@ -535,6 +549,32 @@ when the new frame is stored, because its claim in the same clock takes the
 store's write side. The unit keeps the slot of line 0, the frame's error flag
 and the line of the error.
 
+Line store
+~~~~~~~~~~
+
+The line store (``egb_hdr_store``) packs each long line twelve 20-bit pixels
+to a 256-bit word. Word 0 of every slot is held in flops and the later words
+in one ``egb_ram_1p`` at address ``{word - 1, slot}``, 5,104 words at the
+defaults. A short line therefore starts without a RAM read, which keeps lines
+of one or two pixels on both streams within one port. A packing register
+collects the open line's pixels. A complete word, or the partial word at
+``tlast``, is copied in the same clock to its slot's flops or to a one-word
+write buffer. The buffer is written in the next clock and always takes the
+port. Words complete at most twice in 13 clocks, so a read waits two clocks
+at most. The last word of a line is in the RAM in the clock after its
+``tlast``, ahead of any read for a short line that looks the line up in that
+clock, and no forwarding path is needed. A line cut without ``tlast`` drops
+its partial word, because it can never be matched.
+
+On the short side the lookup and the hit decision take the first clock. The
+second loads the current word, from the slot's flops at a lookup or from the
+read-ahead register at a word boundary, and asks for the following word. The
+third selects the pixel into the output register. Each word is asked for 12
+or more clocks before it is needed, so the fixed delay of three clocks holds
+with any gaps on either stream. A word that returns in the clock of a lookup
+belongs to the previous line and is dropped. A claim and an abort in the same
+clock still claim the slot, which then stores nothing and never ends.
+
 Short lines
 ~~~~~~~~~~~
 
@@ -584,6 +624,35 @@ passed-through beats, so these leave as they came.
    * - total, the named beat to the output (``HDR_DELAY``)
      - 26
 
+Datapath
+~~~~~~~~
+
+``egb_hdr_merge`` takes one pair or lone pixel in a clock and returns its two
+output words exactly ``HDR_MERGE_STAGES`` (20) clocks later, without
+stalling. Stage 1 registers the pair with the ratio, knee, slope and
+threshold of the settings copy that the pair selects, and zeroes a missing
+long pixel so that its value cannot reach the result. Stage 2 forms the
+scaled short luma and chroma and the long luma less the knee, stage 3 the raw
+weight and the gaps between the scaled short and the long values, and stage 4
+the clamped weight with the ghost rule. Stage 5 takes the pair weight and the
+luma blend products, stage 6 the chroma blend products and the luma sums,
+stage 7 the rounded merged luma and the chroma sums, and stage 8 the rounded
+merged chroma. The tone curve (``egb_hdr_curve``, one for each pixel) finds
+the segment and position from the leading one of the merged luma in stage 8,
+and reads the two knots around it from the selected copy in stage 9, a
+64-way multiplexer with a stage of its own. Stages 10 to 14 form the knot
+step, its products with the two halves of the position, their sum, the
+interpolated gain and its rounding. Stage 15 adds the gains of the pair and
+forms the luma gain products in two halves, stage 16 joins them and forms the
+chroma gain products in two halves, stage 17 rounds the luma and joins the
+chroma products, stage 18 clamps the luma and rounds the chroma, stage 19
+offsets and clamps the chroma, and stage 20 selects the short pixels of a
+passed-through pair or the merged result. No multiply, add or compare feeds
+another within a stage. Only the valid bits are reset. The selected copy is
+read by stages 1 and 9, so it must not change while a pair that selects it is
+inside, which the specification's least length of a merged short frame
+ensures.
+
 Events
 ~~~~~~
 
@@ -617,10 +686,10 @@ is a false path, because it sees the reset net before it is buffered.
 ``make synth-unit UNIT=...`` synthesizes one unit with the same cells and the
 port budget of the layout (Port budget).
 
-In ``make synth`` the whole block has 314,277 cells, 78,480 registers and 59
-macros (47 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
-meets 360 MHz by 4 ps by the layout estimate, on a path within the engine's sort
-stages, into its sort key. The slack of every unit, synthesized as
+In ``make synth`` the whole block has 383,259 cells, 95,176 registers and 79
+macros (67 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
+meets 360 MHz by 13 ps by the layout estimate, on a path within the engine's
+sort stages, into its sort key. The slack of every unit, synthesized as
 for its layout, is given in `Unit figures`_. The denoise blender alone
 (``make pnr``, synthesis step) has 45,204 cells, 11,188 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from a
