@@ -140,6 +140,30 @@ Testbenches
    * - ``test-stats-gate``
      - the snapshot gate against the testbench's own model of the hold rule,
        below
+   * - ``test-hdr``
+     - the HDR merge unit at ``MAX_WIDTH`` 64 and ``HDR_LINES`` 4 against the
+       merge model: both streams with gaps, odd and cut lines, length errors,
+       staggers, mode changes, hold and reset, every output beat in its clock
+       and every event count within ``D + 2`` clocks
+   * - ``test-hdr-store``
+     - the line store against a reference written from the store's rules:
+       random long and short traffic with gaps, claims, ends, aborts, lookups
+       with right and wrong tags and in the clock after a line's end, claims
+       during a short line, reset with a beat in the first clock, at 64x4,
+       96x4, 96x8, 64x2 and one run of 3840-pixel lines in 16 slots. Each run
+       fails unless its stimulus reached the cases it aims at
+   * - ``test-hdr-merge``
+     - the merge datapath against the integer merge of the model
+       (``egb_hdr_arith``) on random and corner pairs, every output word and
+       the weights, merged values and gains in their stage registers, and 19
+       pairs worked out by hand from the specification
+   * - ``test-hdr-model``
+     - the integer merge against the reset table and hand-worked values, the
+       rounding figure against the double-precision merge (every long luma
+       against a sweep of short luma and chroma under six settings rows,
+       1,529,856 outputs a row), and 17 scenarios of the merge model worked
+       out by hand, each asserting every output beat with its clock and the
+       six event counts
    * - ``noise-model``
      - background noise power relative to the input's on the fixed-point and
        double-precision engine and blender models (static 128x64 scene, 6 LSB
@@ -577,6 +601,49 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
        foreground after the first frame, and a +30% step on color patches,
        with GAIN within 0x5000 to 0x5600 and no foreground in the next
        frame
+   * - ``top_hdr_stagger1_*``, ``top_hdr_stagger8_*``,
+       ``top_hdr_stagger15_*``, ``top_hdr_window_walker``
+     - HDR on at staggers of 1, 8 and 15 lines at 64x32 and 3840x32, mono and
+       color, and a window that clips the long exposure with a walker that
+       moves between the exposures, so that the ghost rule acts
+   * - ``top_hdr_track_up``, ``top_hdr_track_up_cube``
+     - a 30% lighting step with the reset curve, with GAIN within 0x478D to
+       0x4A31 (the square root of the bounds without HDR), and with a curve
+       linear to 256 and a cube root above, with GAIN as the model predicts
+   * - ``top_hdr_stagger17``, ``top_hdr_short_drop_line``,
+       ``top_hdr_short_drop_frame``, ``top_hdr_short_extra_frame``,
+       ``top_hdr_short_lines``, ``top_hdr_slot_race``,
+       ``top_hdr_slot_race_edge``
+     - a stagger past the ring, a missing short line and frame, an extra short
+       frame, short lines longer and shorter than the long ones, and long line
+       y + 16 claiming the slot of short line y in and a clock after the
+       clock of its last pixel, each with its event counts
+   * - ``top_hdr_long_no_tlast``, ``top_hdr_long_early_tlast``,
+       ``top_hdr_long_past_max``, ``top_hdr_height33``,
+       ``top_hdr_cut_then_short``, ``top_hdr_same_clock``
+     - long line faults mid-frame followed by a good frame, height 33 at a
+       vertical blanking below the stagger, a cut long frame followed by a
+       short long frame while the short stream sends whole frames, and long
+       and short starts of frame in one clock
+   * - ``top_hdr_toggle_*``, ``top_hdr_on_mid_short``, ``top_hdr_bypass``,
+       ``top_hdr_settings_between``, ``top_hdr_random_config``
+     - HDR toggled every frame and every other frame at the minimum blanking
+       with staggers 1 and 15, HDR turned on mid short frame, HDR with full
+       bypass, and HDR and engine settings written every frame with HOLD
+       released between the two commit instants
+   * - ``top_hdr_reset_long``, ``top_hdr_reset_short``,
+       ``top_hdr_reset_first_beat``
+     - reset while only one stream sends, and a beat on each stream in the
+       first clock after reset
+   * - ``top_hdr_gaps``, ``top_hdr_short_blank_fast``,
+       ``top_hdr_short_blank_slow``, ``top_hdr_smoke_*``
+     - ``tvalid`` gaps inside pairs on both streams, a short stream with its
+       own blanking, HDR off with the short stream running, and an overflow of
+       the input FIFO with HDR on
+   * - ``top_hdr_rounding``, ``top_hdr_curve_extremes``
+     - the ramp scene with full bypass and ``hdr_check: rounding`` (every
+       merged output within 1 LSB of the double-precision merge, mean error
+       within 0.05 LSB), and tone curves at the ends of the gain range
 
 Output checks
 ~~~~~~~~~~~~~
