@@ -1,19 +1,19 @@
 # the fault is a reset value, so sim writes the state after one reset
 # cycle back as initial values, which the proofs then start from
-# units and FIFOs that never see the fetch snapshot become boxes, and their
-# inputs are proved equal like any other net
+# units and FIFOs that never see the fetch snapshot, the HDR merge among them,
+# become boxes, and their inputs are proved equal like any other net
 [gold]
 read_slang -F gold/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer* egb_fifo* egb_zone_lookup*
+blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer* egb_fifo* egb_zone_lookup* egb_hdr*
 flatten
 
 [gate]
 read_slang -F gate/files.f --top egb_top --keep-hierarchy
 prep -top egb_top
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
-blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer* egb_fifo* egb_zone_lookup*
+blackbox egb_engine* egb_writeback* egb_tracker* egb_out* egb_regs* egb_ram_1p* egb_input_fifo* egb_line_map* egb_denoise* egb_shadow* egb_morph* egb_stats* egb_mask_fork* egb_mask_writer* egb_fifo* egb_zone_lookup* egb_hdr*
 flatten
 
 [script]
