@@ -67,7 +67,7 @@ Unit properties
 
    "Property", "Task", "Left out"
    "the count never exceeds the depth, and ``push_full`` is set exactly at the
-   depth", "``input_fifo``", "depth 4,096 and 22-bit entries"
+   depth", "``input_fifo``", "depth 4,096 and 23-bit entries"
    "a chosen beat is popped exactly once, after every beat pushed before it
    and before every beat pushed after it, with its end bits
    intact", "``input_fifo``", "middle bits of an entry"

@@ -1250,10 +1250,21 @@ register port, ``clk``, ``rst_n`` and ``irq``, and these internal ports.
      - out
      - ``egb_cfg_t``
      - the active copy
+   * - ``regs_hdr_cfg``
+     - out
+     - ``egb_hdr_cfg_t``
+     - the shadow copy of the HDR merge registers with the HDR_RATIO limit
+       applied, which the merge takes at its commit
+   * - ``regs_hold``
+     - out
+     - 1
+     - CTRL.HOLD
    * - ``regs_events``
      - in
      - ``egb_events_t``
-     - event pulses, one count each
+     - event pulses, one count each. HDR_START comes in the clock of the long
+       start of frame, and HDR_FRAME_COUNT counts it when CTRL.HOLD is clear
+       in that clock
    * - ``trk_regs_gain``
      - in
      - 16

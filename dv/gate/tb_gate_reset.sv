@@ -9,6 +9,7 @@ module tb_gate_reset;
   int unsigned unknown_count;
 
   logic s_axis_video_tready;
+  logic s_axis_short_tready;
   logic m_axis_video_tvalid;
   logic [AXIS_DATA_W-1:0] m_axis_video_tdata;
   logic m_axis_video_tuser;
@@ -68,6 +69,11 @@ module tb_gate_reset;
       .s_axis_video_tdata ('0),
       .s_axis_video_tuser (1'b0),
       .s_axis_video_tlast (1'b0),
+      .s_axis_short_tvalid(1'b0),
+      .s_axis_short_tready(s_axis_short_tready),
+      .s_axis_short_tdata ('0),
+      .s_axis_short_tuser (1'b0),
+      .s_axis_short_tlast (1'b0),
       .m_axis_video_tvalid(m_axis_video_tvalid),
       .m_axis_video_tready(1'b1),
       .m_axis_video_tdata (m_axis_video_tdata),
@@ -144,9 +150,10 @@ module tb_gate_reset;
   );
 
   // handshakes, the interrupt and the APB response
-  function automatic logic [12:0] control_outputs();
+  function automatic logic [13:0] control_outputs();
     return {
       s_axis_video_tready,
+      s_axis_short_tready,
       m_axis_video_tvalid,
       m_axi_model_awvalid,
       m_axi_model_wvalid,
