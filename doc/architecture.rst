@@ -888,8 +888,10 @@ end-of-frame and idle signals and the constant outputs.
 ``PNR_CORES``), the denoise blender first, and ``PNR_UNITS`` selects units.
 Each routed netlist is then proved equivalent to the unit's RTL. Twelve units
 took 20 minutes of wall time in this way, on an eight-core machine that other
-jobs shared. The frame controller and the writeback were laid out after their
-last change by a second run, with ``PNR_UNITS`` naming the two.
+jobs shared. The writeback, and the frame controller and the register file
+after the HDR merge was added, were laid out again after their last change,
+with ``PNR_UNITS`` or ``PNR_UNIT`` naming them. The HDR merge itself is not
+laid out yet.
 
 Unit figures
 ~~~~~~~~~~~~
@@ -907,7 +909,7 @@ arrival at the latest register at WC and at the earliest at BC.
    BC", "Hold BC", "Hold buffers", "Insertion WC", "Insertion BC", "Unrouted
    nets", "Router violations", "Equivalence"
    "mixture engine", "63,661", "15", "168.5", "40.8", "289.8", "6.8", "4,251", "268.6", "136.8", "0", "0", "proved"
-   "frame controller", "49,484", "96", "154.6", "58.9", "284.4", "7.1", "4,729", "272.5", "140.1", "0", "0", "proved"
+   "frame controller", "48,853", "75", "147.1", "48.6", "278.0", "7.1", "4,087", "261.1", "135.2", "0", "0", "proved"
    "denoise blender", "45,204", "77", "150.3", "46.4", "287.9", "8.5", "669", "427.6", "202.6", "0", "0", "proved"
    "statistics", "31,783", "51", "182.0", "37.3", "297.0", "14.5", "484", "184.0", "91.7", "0", "0", "proved"
    "statistics fork", "28,907", "237", "275.1", "50.6", "345.1", "5.6", "37", "166.4", "81.7", "0", "0", "proved"
@@ -915,7 +917,7 @@ arrival at the latest register at WC and at the earliest at BC.
    "model writeback", "25,347", "0", "46.0", "30.0", "233.4", "11.9", "1,155", "177.8", "89.4", "0", "0", "proved"
    "model fetch", "20,063", "216", "253.5", "36.4", "436.3", "17.6", "111", "270.3", "135.8", "0", "0", "proved"
    "mask morphology", "17,980", "30", "82.3", "30.4", "247.7", "6.9", "1,006", "214.2", "110.8", "0", "0", "proved"
-   "register file", "11,823", "222", "211.9", "56.5", "313.4", "6.0", "460", "151.0", "72.2", "0", "0", "proved"
+   "register file", "18,221", "19", "62.7", "46.9", "242.0", "6.4", "1,104", "170.6", "87.1", "0", "0", "proved"
    "shadow classifier", "8,471", "7", "103.0", "62.6", "257.6", "8.3", "55", "165.4", "84.1", "0", "0", "proved"
    "output stage", "685", "48", "195.9", "44.1", "306.4", "17.5", "2", "75.8", "35.7", "0", "0", "proved"
    "mask fork", "281", "94", "184.8", "34.4", "301.8", "19.4", "0", "70.9", "31.9", "0", "0", "proved"
