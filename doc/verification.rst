@@ -238,9 +238,11 @@ longest first, by ``dv/top/case_costs.txt``. Every case checks the following:
   with its frame and line. Bypass lines and lines cut by a reset are exempt.
 * OVERFLOW equals the beats dropped and DONE_COUNT follows the frames done,
   as described below.
-* The five HDR counters, HDR_FRAME_COUNT and IRQ_STATUS bits 10 to 15 equal
-  the merge model's events and commits at the end (`HDR merge in the
-  harness`_).
+* Every beat that the HDR merge sends to the frame controller equals the
+  merge model's beat of that clock (data, ``tuser``, ``tlast`` and the
+  merged mark), and the five HDR counters, HDR_FRAME_COUNT and IRQ_STATUS
+  bits 10 to 15 equal the merge model's events and commits at the end (`HDR
+  merge in the harness`_).
 * No 200,000 clocks pass with ``m_axis_video_tready`` high and no beat taken
   while the model still expects beats.
 
@@ -645,6 +647,12 @@ the recovery time's terms. The HDR registers commit exactly at the long start of
 merge model, so they are exempt from the rule that no configuration write
 completes between a start of frame entering the frame controller and its
 FRAME_START being seen.
+
+A probe bound into the merge (``egb_hdr``) reports every beat on its output
+to the frame controller through DPI-C, and each must equal the merge model's
+beat of the same clock, so the merge is compared beat by beat and clock by
+clock ahead of the engine. A build without the probe, such as the netlist's,
+prints that this comparison did not run.
 
 A short frame is placed on its clock edges when its long frame's first beat
 is offered. In cases that write registers between frames, the next long frame

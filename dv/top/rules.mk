@@ -6,9 +6,11 @@ TOP_SOURCES := dv/top/tb_top.cpp dv/top/model/egb_top_model.cpp \
   dv/model/egb_engine_model.cpp dv/model/egb_model_common.cpp \
   dv/model/egb_tracker_model.cpp dv/model/egb_double_model.cpp dv/model/egb_hdr_double.cpp
 TOP_HEADERS := $(wildcard dv/top/*.h dv/top/model/*.h dv/common/*.h dv/model/*.h)
-# the input FIFO's drop pulse and the zone bank load, read by the harness
+# the input FIFO's drop pulse, the zone bank load and the merge's output beats, read by the
+# harness
 TOP_PROBE := dv/top/egb_overflow_probe.sv dv/top/egb_overflow_probe_bind.sv \
-  dv/top/egb_zone_swap_probe.sv dv/top/egb_zone_swap_probe_bind.sv
+  dv/top/egb_zone_swap_probe.sv dv/top/egb_zone_swap_probe_bind.sv \
+  dv/top/egb_hdr_out_probe.sv dv/top/egb_hdr_out_probe_bind.sv
 TOP_RTL := $(wildcard rtl/*.sv rtl/chk/*.sv rtl/*.f) $(TOP_PROBE)
 TOP_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/model \
   -I$(CURDIR)/dv/top -I$(CURDIR)/dv/top/model

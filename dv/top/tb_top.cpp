@@ -26,6 +26,7 @@
 #include "port_frame_check.h"
 #include "scene_file.h"
 #include "stream_sink.h"
+#include "svdpi.h"
 #include "verilated.h"
 #include "video_check.h"
 #if VM_COVERAGE
@@ -52,6 +53,28 @@ uint64_t probe_swaps = 0;
 }
 
 void egb_zone_swap() { probe_swaps++; }
+
+// called by the probe bound into the merge once at the start and then for every beat it sends
+// to the frame controller
+extern "C" void egb_hdr_probe_bound();
+extern "C" void egb_hdr_beat(unsigned int data, svBit user, svBit last, svBit merged);
+
+namespace {
+bool hdr_probe_bound = false;
+struct MergeBeat {
+  uint32_t data;
+  bool user;
+  bool last;
+  bool merged;
+};
+std::vector<MergeBeat> hdr_probe_beats;
+}  // namespace
+
+void egb_hdr_probe_bound() { hdr_probe_bound = true; }
+
+void egb_hdr_beat(unsigned int data, svBit user, svBit last, svBit merged) {
+  hdr_probe_beats.push_back({data, user != 0, last != 0, merged != 0});
+}
 
 namespace egb {
 namespace {
@@ -949,6 +972,8 @@ class Bench {
     uint64_t drops = probe_drops - probe_seen_;
     probe_seen_ = probe_drops;
     uint64_t due = 0;
+    std::vector<MergeBeat> seen;
+    seen.swap(hdr_probe_beats);
     while (!hdr_.out.empty() && hdr_.out.front().cycle <= cycle_) {
       HdrOut beat = hdr_.out.front();
       hdr_.out.pop_front();
@@ -956,12 +981,36 @@ class Bench {
         fail("merge model beat for edge " + std::to_string(beat.cycle) + " reached edge " +
              std::to_string(cycle_) + (due > 0 ? " behind another beat" : ""));
       }
+      compare_merge_beat(due < seen.size() ? &seen[due] : nullptr, &beat);
       due++;
       frame_controller_beat(beat, drops > 0);
     }
+    for (size_t extra = due; extra < seen.size(); extra++) compare_merge_beat(&seen[extra], nullptr);
     if (drops > due && probe_errors_++ < 5) {
       fail("input FIFO drop reported in an edge without a beat at the frame controller's input");
     }
+  }
+
+  // the merge's output beat of this edge against the merge model's, where the probe is bound
+  void compare_merge_beat(const MergeBeat* seen, const HdrOut* expected) {
+    if (!hdr_probe_bound) return;
+    merge_compared_++;
+    if (seen && expected && seen->data == expected->data && seen->user == expected->user &&
+        seen->last == expected->last && seen->merged == expected->merged) {
+      return;
+    }
+    if (merge_differ_++ >= 5) return;
+    auto text = [](uint32_t data, bool user, bool last, bool merged) {
+      char buffer[80];
+      std::snprintf(buffer, sizeof buffer, "data 0x%06x user %d last %d merged %d", data, user,
+                    last, merged);
+      return std::string(buffer);
+    };
+    fail("merge output at edge " + std::to_string(cycle_) + ": seen " +
+         (seen ? text(seen->data, seen->user, seen->last, seen->merged) : "no beat") +
+         ", model " +
+         (expected ? text(expected->data, expected->user, expected->last, expected->merged)
+                   : "no beat"));
   }
 
   void frame_controller_beat(const HdrOut& beat, bool dropped) {
@@ -1551,6 +1600,7 @@ class Bench {
     short_->flush();
     short_pending_.clear();
     hdr_.reset();
+    hdr_probe_beats.clear();
     sink_->reset();
     mem_->reset();
     mask_port_->reset();
@@ -1692,6 +1742,8 @@ class Bench {
   uint64_t fc_merged_beats_ = 0;
   uint64_t fc_starts_ = 0;
   uint64_t merge_errors_ = 0;
+  uint64_t merge_compared_ = 0;
+  uint64_t merge_differ_ = 0;
   uint64_t short_tready_errors_ = 0;
   struct Rounding {
     bool on = false;
@@ -2135,6 +2187,12 @@ void Bench::check_hdr() {
               PRIu64 " (%" PRIu64 " merged), short starts of frame taken %" PRIu64 "\n",
               counts.c_str(), hdr_.commits_taken, fc_beats_, fc_merged_beats_, short_starts_taken_);
   for (const std::string& text : hdr_.notes) fail("merge model: " + text);
+  if (hdr_probe_bound) {
+    std::printf("  merge output beats compared at their edges with the merge model: %" PRIu64
+                ", %" PRIu64 " differ\n", merge_compared_, merge_differ_);
+  } else {
+    std::printf("  merge output not compared at its edges: no probe in this build\n");
+  }
   if (drive_.long_gap || drive_.short_gap) {
     std::printf("  pairs with a tvalid gap: long %" PRIu64 ", short %" PRIu64 "\n", long_gaps_,
                 short_gaps_);
