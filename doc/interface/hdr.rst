@@ -110,6 +110,9 @@ it, passed-through and merged pixels take the same path, and the output is in
 the order of the input. A pixel that waits for its partner is dropped by
 reset. When a rule of `Frames and modes`_ ends its short frame, it leaves as
 a lone pixel ``D`` clocks after the long start of frame that ended the frame.
+This holds with HDR off as well: a long beat at an even position without
+``tlast`` reaches the frame controller only after the next long beat, so a
+stream that stops in the middle of a pair leaves its last beat in the merge.
 The merge output never stalls, so the frame controller takes a beat in every
 clock in which the merge sends one.
 
