@@ -2,6 +2,23 @@ set clk_period 2777
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# clock uncertainty
+# Setup: 20 ps of period jitter of the clock source and 15 ps of skew between
+# the clock roots of the units, which the port budget below takes as balanced.
+# The skew inside a unit is timed on its own tree, and the launch skew toward
+# the reference register is part of the registered launch.
+# Hold: the same 15 ps of skew, because jitter does not move the edge that
+# launches and the edge that checks hold apart.
+set setup_uncertainty 35
+set hold_uncertainty 15
+
+# ports of the block: driven by a small buffer of the neighbouring block, and
+# loaded with one buffer input (about 0.5 fF) over up to 25 um of wire (about
+# 4.5 fF)
+set drive_cell BUFx2_ASAP7_75t_R
+set drive_pin Y
+set port_load 5
+
 # port budget
 # Every net between two units is given a wire allowance at the top level, and
 # the driving and the receiving unit share the rest of the period. A net that
@@ -57,6 +74,8 @@ if {[llength $mapped] > 0} {
   create_clock -name clk_register -period $clk_period
   set budget_clock [list -clock clk_register]
 }
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 proc delay_in {time ports} {
   set_input_delay -max $time {*}$::budget_clock $ports
@@ -96,8 +115,10 @@ foreach pattern {apb_* irq s_axis_video_* m_axi_model_* m_axi_mask_* m_axis_vide
   foreach port [get_ports -quiet $pattern] {
     if {[get_property $port direction] eq "input"} {
       delay_in $block_delay $port
+      set_driving_cell -lib_cell $drive_cell -pin $drive_pin $port
     } else {
       delay_out $block_delay $port
+      set_load $port_load $port
     }
   }
 }
