@@ -523,7 +523,8 @@ multiples of 16, so every beat is a whole aligned word.
 The writer holds 32 words that W has not taken, and drives AW for a burst
 only once every beat of the burst is held. W beats of a burst follow the
 acceptance of its AW, and up to 8 bursts are outstanding (AW driven, B not
-yet received). ``bready`` is high whenever the block is out of reset.
+yet received). ``bready`` rises one clock after the release of reset reaches
+the logic and then stays high.
 
 A stalled port (AW, W or B) is absorbed until the 32 words are full, which
 takes at least 32 words of pixels, 2,048 pixels at a width that is a multiple
@@ -570,8 +571,9 @@ Frames, cuts and changes
        line's words 0 to ``floor(x/64)`` are written, with pixels ``x+1``
        onward of the last word as zero, and its later words are not written.
        A tile row that holds any received pixel and was not yet written is
-       written with the counts of the received pixels. Rows after it are not
-       written. A cut frame of which the unit received no pixel writes
+       written with the counts of the received pixels, after the words of the
+       unfinished line. Rows after it are not written. A cut frame of which
+       the unit received no pixel writes
        nothing. The zone counts of a cut frame are discarded, so the readable
        bank and ZONE_FRAME keep the last complete frame
    * - size change

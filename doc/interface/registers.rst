@@ -1201,6 +1201,8 @@ leaves the shadow copy and every active field unchanged, except that the
 active copies of the command bits (CTRL.MODEL_RESET and every ZONE_CTRL.RESET)
 are cleared, so a command acts on exactly one frame. FRAME_COUNT counts the
 commits that were not held, and FRAME_START is raised for every commit.
+FRAME_COUNT counts a commit at the end of the pulse's cycle, and FRAME_START
+is raised in the cycle after the pulse.
 
 The command bits are cleared in the shadow copy by the commit that took them.
 A command written while HOLD is set stays pending in the shadow copy until
