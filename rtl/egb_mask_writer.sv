@@ -39,6 +39,10 @@ module egb_mask_writer
   localparam int unsigned MARKERS = 4;
   localparam int unsigned PAGE_W = $clog2(MASK_PAGE_WORDS);
 
+  if (MASK_OUTSTANDING >= 2 ** (BURST_COUNT_W - 1)) begin : g_count_bad
+    $error("BURST_COUNT_W is too narrow for MASK_OUTSTANDING");
+  end
+
   typedef struct packed {
     logic                        marker;
     logic [MASK_WORD_ADDR_W-1:0] addr;
@@ -317,7 +321,8 @@ module egb_mask_writer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // the counts wrap, and at most MASK_OUTSTANDING bursts separate them
+  // the counts wrap, and at most MASK_OUTSTANDING bursts separate them, which the
+  // sign bit of the difference covers
   assign marker_distance = acked_q - marker_head;
   assign frame_done = marker_head_valid && !marker_distance[BURST_COUNT_W-1];
 

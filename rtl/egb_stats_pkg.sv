@@ -9,7 +9,7 @@ package egb_stats_pkg;
   localparam int unsigned MASK_BURST_BEATS = 16;
   localparam int unsigned MASK_LEN_W = $clog2(MASK_BURST_BEATS);
   localparam int unsigned MASK_PAGE_WORDS = BOUNDARY_BYTES / MASK_WORD_BYTES;
-  localparam int unsigned MASK_OUTSTANDING = 8;
+  localparam int unsigned MASK_OUTSTANDING = 32;
   localparam int unsigned MASK_BUFFER_WORDS = 32;
   localparam logic [3:0] MASK_AWCACHE = 4'b0011;
   localparam logic [2:0] MASK_AWSIZE = 3'($clog2(MASK_WORD_BYTES));

@@ -6,6 +6,8 @@ module tb_stats;
   localparam int Frames = 40;
   localparam int WordBytes = 16;
   localparam int WatchdogCycles = 5_000_000;
+  localparam int ResponseLatency = 1000;
+  localparam int OutstandingLimit = 32;
 
   typedef struct {
     longint addr;
@@ -79,6 +81,9 @@ module tb_stats;
   int zone_seen = 0;
   int wb_pending = 0;
   int ready_low_cycles = 0;
+  int wait_allowance = 0;
+  int outstanding = 0;
+  int outstanding_max = 0;
 
   function automatic void fail(string text);
     failures++;
@@ -216,8 +221,9 @@ module tb_stats;
       end
       if (f == 3) fr.width = 3840;
       if (f == 3) fr.height = 32;
+      if (mode == 3) fr.width = 64;
       total = fr.width * fr.height;
-      fr.cut = ($urandom_range(0, 3) == 0);
+      fr.cut = ($urandom_range(0, 3) == 0) && (mode != 3);
       fr.pixels = fr.cut ? $urandom_range(1, total - 1) : total;
       case (fr.cut ? $urandom_range(
           0, 4
@@ -234,6 +240,7 @@ module tb_stats;
         fr.cls.push_back((roll < fg_percent) ? 2'd1 : (roll > 96 ? 2'd2 : 2'd0));
       end
       cfg = random_cfg(fr.width, fr.height);
+      wait_allowance += 9 + (fr.height + 63) / 64;
       eng_snap[fr.parity].cfg = cfg;
       eng_snap[fr.parity].seq = FRAME_SEQ_W'(f);
       model_frame(fr, cfg);
@@ -292,8 +299,8 @@ module tb_stats;
       m_axi_mask_awready <= 1'b0;
       m_axi_mask_wready  <= 1'b0;
     end else begin
-      m_axi_mask_awready <= (mode == 1) || ($urandom_range(0, 99) < 70);
-      m_axi_mask_wready  <= (mode == 1) || ($urandom_range(0, 99) < 70);
+      m_axi_mask_awready <= (mode == 1) || (mode == 3) || ($urandom_range(0, 99) < 70);
+      m_axi_mask_wready  <= (mode == 1) || (mode == 3) || ($urandom_range(0, 99) < 70);
     end
     if (!stats_morph_ready && morph_stats_valid) ready_low_cycles++;
   end
@@ -329,7 +336,8 @@ module tb_stats;
         if (m_axi_mask_wlast != (w_queue[0].data.size() == 0)) fail("wlast");
         if (w_queue[0].data.size() == 0) begin
           void'(w_queue.pop_front());
-          b_queue.push_back($urandom_range(0, 40));
+          // mode 3 queues the clock of the response rather than a delay after the previous one
+          b_queue.push_back((mode == 3) ? int'($time / 2) + ResponseLatency : $urandom_range(0, 40));
         end
       end
     end
@@ -341,7 +349,7 @@ module tb_stats;
       bursts_acked++;
     end
     if ((!m_axi_mask_bvalid || m_axi_mask_bready) && b_queue.size() > 0) begin
-      if (b_delay >= b_queue[0]) begin
+      if ((mode == 3) ? (int'($time / 2) >= b_queue[0]) : (b_delay >= b_queue[0])) begin
         void'(b_queue.pop_front());
         b_delay = 0;
         m_axi_mask_bvalid <= 1'b1;
@@ -353,6 +361,15 @@ module tb_stats;
       end else begin
         b_delay++;
       end
+    end
+  end
+
+  // bursts between AW and B
+  always @(posedge clk) begin
+    if (rst_n) begin
+      outstanding = outstanding + int'(m_axi_mask_awvalid && m_axi_mask_awready) -
+          int'(m_axi_mask_bvalid && m_axi_mask_bready);
+      if (outstanding > outstanding_max) outstanding_max = outstanding;
     end
   end
 
@@ -420,9 +437,19 @@ module tb_stats;
       fail($sformatf("%0d write errors reported, %0d sent", errors_seen, errors_sent));
     end
     if (mode == 2 && ready_low_cycles == 0) fail("the stall never reached the input");
+    if (outstanding_max > OutstandingLimit) begin
+      fail($sformatf("%0d bursts outstanding, at most %0d allowed", outstanding_max, OutstandingLimit));
+    end
+    if (mode == 3 && outstanding_max <= 8) begin
+      fail($sformatf("at most %0d bursts outstanding, the case needs more than 8", outstanding_max));
+    end
+    if (mode == 3 && ready_low_cycles > wait_allowance) begin
+      fail($sformatf("input held for %0d clocks, the waits allow %0d", ready_low_cycles, wait_allowance));
+    end
     $display(
         "stats mode %0d: %0d frames, %0d bursts, %0d zone banks, %0d errors, %0d stalled beats",
         mode, closed_seen, bursts_acked, zone_seen, errors_seen, ready_low_cycles);
+    $display("stats mode %0d: at most %0d bursts outstanding", mode, outstanding_max);
     if (failures == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d failures", failures);
     $finish;

@@ -28,7 +28,9 @@ module egb_mask_writer_chk
     input logic                               m_axi_mask_bready
 );
 
-  localparam int unsigned QUEUE = 16;
+  // twice the limit, so that a design past the limit meets its own assertion
+  // rather than a wrapped length queue
+  localparam int unsigned QUEUE = 2 * MASK_OUTSTANDING;
   localparam int unsigned QUEUE_W = $clog2(QUEUE);
 
   logic aw_fire;
