@@ -113,7 +113,7 @@ Units
    * - ``egb_mask_writer``
      - mask DMA
      - 32-word buffer, bursts of up to 16 beats split at 4 KB and at line and
-       tile row ends, up to 8 bursts in flight, write error pulses
+       tile row ends, up to 32 bursts in flight, write error pulses
    * - ``egb_stats_gate``
      - snapshot hold
      - instantiated in ``egb_frame_ctrl`` behind its output register, holds
@@ -332,6 +332,15 @@ Pipelines and latencies
        tracking FIFO holds 16 entries (``FETCH_OUTSTANDING`` plus two,
        rounded up to a power of two) for bursts whose last beat still waits
        in the register
+   * - mask writer to mask port
+     - AW leaves a register once every beat of its burst is in the 32-word
+       buffer. The burst counts against ``MASK_OUTSTANDING`` (32) from then
+       until its B response, and a FIFO of as many entries holds the lengths
+       of the accepted bursts whose W beats are not all sent. At a width of
+       64 every line is a one-beat burst, so 64 lines bring 64 line bursts
+       and one tile row burst in 4,096 clocks. With every B response within
+       1,000 clocks of its W beat a burst holds its place for at most about
+       1,005 clocks, so about 16 are in flight, and the limit is twice that
    * - bypass pixel to output port
      - three clocks from ``fc_out_pix`` to ``m_axis_video`` through the
        input and output skid buffers

@@ -134,9 +134,14 @@ Testbenches
    * - ``test-stats``
      - bursts, words and zone counts of random frames against the
        testbench's model of the burst rules, with bases just below a page
-       end, in four runs: random gaps and 70% ready, full rate, the mask port
+       end, in five runs: random gaps and 70% ready, full rate, the mask port
        stalled for 3,000 of every 6,000 clocks (failing unless the stall
-       reaches the input), and errors on 10% of bursts
+       reaches the input), errors on 10% of bursts, and complete frames 64
+       pixels wide at full rate with every B response 1,000 clocks after its
+       last W beat. The last run fails unless more than 8 bursts are
+       outstanding at some point, and when the input waits longer than the
+       waits at frame starts and tile rows allow. Every run fails when more
+       than 32 bursts are outstanding
    * - ``test-stats-gate``
      - the snapshot gate against the testbench's own model of the hold rule,
        below

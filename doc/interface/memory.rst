@@ -522,7 +522,7 @@ multiples of 16, so every beat is a whole aligned word.
 
 The writer holds 32 words that W has not taken, and drives AW for a burst
 only once every beat of the burst is held. W beats of a burst follow the
-acceptance of its AW, and up to 8 bursts are outstanding (AW driven, B not
+acceptance of its AW, and up to 32 bursts are outstanding (AW driven, B not
 yet received). ``bready`` rises one clock after the release of reset reaches
 the logic and then stays high.
 

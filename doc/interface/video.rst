@@ -134,8 +134,9 @@ conditions:
   up with a line of 3840 pixels without blanking at ``FETCH_OUTSTANDING`` 8.
   ``m_axi_model_arready`` may be low only while the latency stays within
   ``R``, and R beats of a burst come back to back.
-* ``m_axi_model_awready`` and ``m_axi_model_wready`` are high and every B
-  response arrives within 1,000 clocks of its burst's last W beat.
+* ``m_axi_model_awready``, ``m_axi_model_wready``, ``m_axi_mask_awready``
+  and ``m_axi_mask_wready`` are high and every B response on either port
+  arrives within 1,000 clocks of its burst's last W beat.
 * ``m_axis_video_tready`` is high.
 
 64x32 frames at ``h`` = 3 and ``v`` = 0 fall behind the input and overflow
