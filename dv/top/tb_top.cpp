@@ -274,7 +274,7 @@ class Bench {
     sink_->set_stall(static_cast<unsigned>(test.number("out_stall", 0)));
     parse_out_ready(test.get("out_ready"));
     port_check_on_ = test.has("tail") || test.number("port_check", 0) != 0;
-    port_check_.fail = [this](const std::string& text) { fail(text); };
+    port_check_.fail = [this](const std::string& text) { fail(text, "output_port"); };
     sink_->on_beat = [this](const StreamBeat& beat) {
       observed_.push_back(beat);
       if (port_check_on_) port_check_.beat(beat);
@@ -446,7 +446,7 @@ class Bench {
     swap_read_stream();
     if (cycle_ >= max_cycles_ && !timed_out_) {
       timed_out_ = true;
-      fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles");
+      fail("watchdog: no completion after " + std::to_string(cycle_) + " cycles", "watchdog");
       report_counter_poll();
     }
     check_progress();
@@ -612,7 +612,7 @@ class Bench {
     timed_out_ = true;
     fail("output watchdog: no beat taken in " + std::to_string(progress_clocks_) +
          " clocks with tready high while the model expects " + std::to_string(model_.out.size()) +
-         " more");
+         " more", "output_watchdog");
     report_counter_poll();
   }
 
@@ -622,7 +622,7 @@ class Bench {
     while (!done()) {
       if (timed_out_) return false;
       if (cycle_ - start > limit) {
-        fail(std::string("timeout waiting for ") + what);
+        fail(std::string("timeout waiting for ") + what, "timeout");
         return false;
       }
       tick();
@@ -677,7 +677,7 @@ class Bench {
         top_->m_axi_model_arlock != 0 || (in.araddr & 63) != 0 ||
         top_->m_axi_model_arcache != 3 || top_->m_axi_model_arprot != 0 ||
         top_->m_axi_model_arqos != 0) {
-      fail("model AR attributes");
+      fail("model AR attributes", "model_port");
     }
     // reads of one frame rise through the model, a new frame starts lower
     if (in.araddr <= last_read_addr_) read_frames_++;
@@ -689,7 +689,7 @@ class Bench {
         top_->m_axi_model_awlock != 0 || (in.awaddr & 63) != 0 ||
         top_->m_axi_model_awcache != 3 || top_->m_axi_model_awprot != 0 ||
         top_->m_axi_model_awqos != 0) {
-      fail("model AW attributes");
+      fail("model AW attributes", "model_port");
     }
   }
 
@@ -705,7 +705,7 @@ class Bench {
       uint64_t high = strb >> 32;
       if ((low != 0 && low != 0xFFFFFFFFull) || (high != 0 && high != 0xFFFFFFFFull) ||
           (low == 0 && high != 0)) {
-        fail("model write strobes are not whole records");
+        fail("model write strobes are not whole records", "model_port");
       }
       uint32_t words[16] = {};
       if (low) {
@@ -731,7 +731,7 @@ class Bench {
 
   void hook_mask_port() {
     mask_port_.reset(new MaskPort<Vegb_top>(test_, seed_));
-    mask_port_->fail = [this](const std::string& text) { fail(text); };
+    mask_port_->fail = [this](const std::string& text) { fail(text, "mask_port"); };
     mask_port_->on_response = [this](const axi_mem::Burst& burst, uint32_t resp,
                                      uint64_t cycle) {
       if (resp != axi_mem::RESP_OKAY) model_.events[kEvMaskError]++;
@@ -740,7 +740,7 @@ class Bench {
     if (test_.get("mask") != "check") return;
     mask_port_->bready_low_in_reset = true;
     mask_check_.reset(new MaskCheck(mask_port_->memory()));
-    mask_check_->fail = [this](const std::string& text) { fail(text); };
+    mask_check_->fail = [this](const std::string& text) { fail(text, "mask"); };
     mask_check_->max_done_gap = static_cast<uint64_t>(test_.number("done_gap_max", 0));
     mask_check_->request_zone_reads = [this] {
       apb_->post(false, kRegZoneFrame, 0, 0xF, kTagZone);
@@ -1112,7 +1112,7 @@ class Bench {
   }
 
   void hook_video_check() {
-    video_check_.fail = [this](const std::string& text) { fail(text); };
+    video_check_.fail = [this](const std::string& text) { fail(text, "video"); };
     video_check_.more_output = [this] {
       return !streams_idle() || model_.beats_pending() || model_.video_pending();
     };
@@ -1162,7 +1162,7 @@ class Bench {
       if (done_count_errors_++ < 5) {
         fail("DONE_COUNT reads " + std::to_string(value) + " after " +
              std::to_string(done_count_) + " frames done, " + std::to_string(started) +
-             " started");
+             " started", "frame_done");
       }
       return;
     }
@@ -1490,11 +1490,12 @@ class Bench {
         counts += " " + std::to_string(fg);
         if (rule.pixels[frame] != area) {
           fail("mask_fg " + std::to_string(index) + ": frame " + std::to_string(frame) + " has " +
-               std::to_string(rule.pixels[frame]) + " of " + std::to_string(area) + " pixels");
+               std::to_string(rule.pixels[frame]) + " of " + std::to_string(area) + " pixels",
+               "mask_fg");
         } else if (fg < rule.low || fg > rule.high) {
           fail("mask_fg " + std::to_string(index) + ": frame " + std::to_string(frame) + " has " +
                std::to_string(fg) + " foreground pixels, expected " + std::to_string(rule.low) +
-               " to " + std::to_string(rule.high));
+               " to " + std::to_string(rule.high), "mask_fg");
         }
       }
       std::printf("  foreground in (%u,%u)-(%u,%u), frames %" PRIu64 " to %" PRIu64 ":%s\n",
@@ -1697,9 +1698,16 @@ class Bench {
     return items;
   }
 
-  void fail(const std::string& text) {
+  // A check without a name of its own is named after the function that makes it, less its
+  // check_ prefix. The runner matches these names against the known failures.
+  void fail(const std::string& text, const char* check = __builtin_FUNCTION()) {
+    std::string name = check;
+    if (name.compare(0, 6, "check_") == 0) name.erase(0, 6);
     failures_++;
-    if (failures_ <= 40) std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, text.c_str());
+    failed_checks_.insert(name);
+    if (failures_ <= 40) {
+      std::printf("ERROR [%s] cycle %" PRIu64 ": %s\n", name.c_str(), cycle_, text.c_str());
+    }
   }
 
   const CaseFile& test_;
@@ -1790,6 +1798,7 @@ class Bench {
   uint64_t progress_clocks_ = 0;
   uint64_t progress_beats_ = 0;
   uint64_t failures_ = 0;
+  std::set<std::string> failed_checks_;
   bool in_reset_ = true;
   uint64_t release_cycles_ = 0;
   uint64_t reset_errors_ = 0;
@@ -2169,7 +2178,7 @@ void Bench::hook_hdr_rounding() {
                         pixels[index].long_c, pixels[index].has_long ? "" : " (none)",
                         out[index] & 0x3FF, (out[index] >> 10) & 0x3FF, real[index].out_y,
                         real[index].out_c);
-          fail(text);
+          fail(text, "hdr_rounding");
         }
       }
     }
@@ -2637,7 +2646,7 @@ bool Bench::drain() {
   }
   uint64_t beats = sink_->beats;
   for (int index = 0; index < 2000; index++) tick();
-  if (sink_->beats != beats) fail("output beats after the last frame");
+  if (sink_->beats != beats) fail("output beats after the last frame", "video");
   compare_output();
   if (compare) video_check_.finish(observed_, model_.out);
   return quiet();
@@ -2646,11 +2655,15 @@ bool Bench::drain() {
 void Bench::final_checks() {
   bool compare = compare_;
   if (compare) {
-    for (const std::string& text : model_.errors) fail(text);
+    for (const std::string& text : model_.errors) fail(text, "model");
   }
   if (compare) {
-    if (!observed_.empty()) fail(std::to_string(observed_.size()) + " output beats not in the model");
-    if (!model_.out.empty()) fail(std::to_string(model_.out.size()) + " output beats missing");
+    if (!observed_.empty()) {
+      fail(std::to_string(observed_.size()) + " output beats not in the model", "video");
+    }
+    if (!model_.out.empty()) {
+      fail(std::to_string(model_.out.size()) + " output beats missing", "video");
+    }
   }
 
   // counters and status
@@ -2671,17 +2684,17 @@ void Bench::final_checks() {
       // dropped beats come from the probe, so OVERFLOW is checked without the model too
       if ((compare || event == kEvOverflow) && count != expected) {
         fail("counter " + std::to_string(event) + " reads " + std::to_string(count) +
-             ", model " + std::to_string(expected));
+             ", model " + std::to_string(expected), "counters");
       }
       if (((status >> event) & 1) != (count != 0 ? 1u : 0u)) {
-        fail("IRQ_STATUS bit " + std::to_string(event) + " disagrees with its counter");
+        fail("IRQ_STATUS bit " + std::to_string(event) + " disagrees with its counter", "counters");
       }
       std::printf("  event %d count %u\n", event, count);
     }
     uint32_t frame_count = read(kRegFrameCount);
     if (frame_count != commits_taken_) {
       fail("FRAME_COUNT " + std::to_string(frame_count) + ", commits " +
-           std::to_string(commits_taken_));
+           std::to_string(commits_taken_), "counters");
     }
   }
   if (overflow_dropped_) {
@@ -2690,7 +2703,7 @@ void Bench::final_checks() {
                 overflow_dropped_, first_drop_cycle_, last_drop_cycle_);
   }
   if (video_->lost) {
-    fail(std::to_string(video_->lost) + " input beats offered with tready low");
+    fail(std::to_string(video_->lost) + " input beats offered with tready low", "input_port");
   }
   check_hdr();
   if (compare) {
@@ -2699,17 +2712,18 @@ void Bench::final_checks() {
                 " times\n", done_count_, ended, dones_seen_);
     if (done_count_ != ended) {
       fail("DONE_COUNT " + std::to_string(done_count_) + ", model " + std::to_string(ended) +
-           " frames");
+           " frames", "frame_done");
     }
     if (dones_seen_ > done_count_ || (ended > 0 && dones_seen_ == 0)) {
       fail("FRAME_DONE seen " + std::to_string(dones_seen_) + " times for " +
-           std::to_string(done_count_) + " frames done");
+           std::to_string(done_count_) + " frames done", "frame_done");
     }
     // starts a few clocks apart set the status bit once; FRAME_COUNT above
     // counts every one
     uint64_t started = model_.frames_started() - epoch_first_;
     if (starts_seen_ > started || (started > 0 && starts_seen_ == 0)) {
-      fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " + std::to_string(started));
+      fail("FRAME_START seen " + std::to_string(starts_seen_) + ", model " +
+           std::to_string(started), "frame_start");
     }
   }
 
@@ -2723,24 +2737,26 @@ void Bench::final_checks() {
         char text[120];
         std::snprintf(text, sizeof text, "GAIN after frame %" PRIu64 " reads 0x%04x, model 0x%04x",
                       item.first, item.second, found->second.gain);
-        fail(text);
+        fail(text, "gain");
       }
     }
     if (test_.get("expect_gain") == "one" && item.second != kGainOne) {
-      fail("GAIN moved on a scene that must keep it at one");
+      fail("GAIN moved on a scene that must keep it at one", "gain");
     }
   }
   // a case can ask for the gain of every frame the model ended
   if (test_.get("gain_reads") == "every") {
-    if (!compare) fail("GAIN reads of every frame need the model comparison");
+    if (!compare) fail("GAIN reads of every frame need the model comparison", "gain");
     uint64_t missing = 0;
     for (const auto& item : model_.gain_after) {
       if (item.first < epoch_first_) continue;
       bool read = false;
       for (const auto& seen : gain_reads_) read = read || seen.first == item.first;
-      if (!read && missing++ < 5) fail("no GAIN read after frame " + std::to_string(item.first));
+      if (!read && missing++ < 5) {
+        fail("no GAIN read after frame " + std::to_string(item.first), "gain");
+      }
     }
-    if (model_.gain_after.empty()) fail("no frame ended for the GAIN reads");
+    if (model_.gain_after.empty()) fail("no frame ended for the GAIN reads", "gain");
   }
   for (const auto& item : model_.gain_after) {
     if (item.second.init_line == kNoInitLine && item.second.fresh_line == kNoInitLine) continue;
@@ -2758,10 +2774,10 @@ void Bench::final_checks() {
       found = true;
       std::printf("  gain after frame %" PRIu64 ": 0x%04x\n", frame, item.second);
       if (item.second < low || item.second > high) {
-        fail("GAIN after frame " + std::to_string(frame) + " outside its expected range");
+        fail("GAIN after frame " + std::to_string(frame) + " outside its expected range", "gain");
       }
     }
-    if (!found) fail("no GAIN read after frame " + std::to_string(frame));
+    if (!found) fail("no GAIN read after frame " + std::to_string(frame), "gain");
   }
 
   // memory image
@@ -2781,7 +2797,7 @@ void Bench::final_checks() {
           char text[80];
           std::snprintf(text, sizeof text, "memory record 0x%" PRIx64 " differs from the model",
                         item.first);
-          fail(text);
+          fail(text, "memory");
         }
       }
     }
@@ -2789,11 +2805,13 @@ void Bench::final_checks() {
   if (reset_errors_) {
     std::printf("  a port was active in %" PRIu64 " cycles of reset\n", reset_errors_);
   }
-  if (mem_->counters().violations) fail("model port protocol violations");
+  if (mem_->counters().violations) fail("model port protocol violations", "model_port");
   mask_port_->final_checks();
   mask_port_->report();
   if (mask_check_) mask_check_->final_checks();
-  if (sink_->protocol_errors) fail("output stream changed a beat before it was taken");
+  if (sink_->protocol_errors) {
+    fail("output stream changed a beat before it was taken", "output_port");
+  }
   if (port_check_on_) {
     if (!timed_out_) port_check_.finish();
     port_check_.report();
@@ -2847,7 +2865,7 @@ void Bench::final_checks() {
   check_backlog();
   uint64_t span_limit = static_cast<uint64_t>(test_.number("max_line_span", 0));
   if (span_limit && longest > span_limit) {
-    fail("an output line took more than " + std::to_string(span_limit) + " clocks");
+    fail("an output line took more than " + std::to_string(span_limit) + " clocks", "line_span");
   }
 }
 
@@ -2927,7 +2945,7 @@ void Bench::check_line_rate() {
 void Bench::check_backlog() {
   if (!test_.has("max_backlog_growth")) return;
   if (backlog_.size() < 3) {
-    fail("too few frames for the backlog check");
+    fail("too few frames for the backlog check", "backlog");
     return;
   }
   int64_t first = backlog_[1];
@@ -2936,7 +2954,8 @@ void Bench::check_backlog() {
               ", last %" PRId64 ", highest %" PRId64 "\n",
               first, backlog_.back(), highest);
   if (highest - first > test_.number("max_backlog_growth")) {
-    fail("the block fell behind the input by " + std::to_string(highest - first) + " beats");
+    fail("the block fell behind the input by " + std::to_string(highest - first) + " beats",
+         "backlog");
   }
 }
 
@@ -3259,6 +3278,11 @@ int main(int argc, char** argv) {
     bench.set_mask_dump(mask_dump);
     bench.set_video_dump(video_dump);
     status = bench.failures_ ? 1 : bench.run();
+
+    // a run that ends without this line has failures that it could not name
+    std::string names;
+    for (const std::string& name : bench.failed_checks_) names += " " + name;
+    std::printf("FAILED CHECKS:%s\n", names.empty() ? " none" : names.c_str());
     std::printf("%s: %s\n", case_path.c_str(), status ? "FAIL" : "PASS");
   }
   return status;
