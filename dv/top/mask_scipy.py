@@ -52,8 +52,9 @@ def known_failing(path):
         for line in file:
             line = line.split("#", 1)[0].strip()
             if line:
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+                # name, the check that the case fails, then the reason
+                fields = line.split(None, 2)
+                known[fields[0]] = fields[-1] if len(fields) == 3 else ""
     return known
 
 

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import shlex
 import signal
 import subprocess
 import sys
@@ -13,7 +14,13 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import jobslots  # noqa: E402
 
 
+# the harness's exit status when a check failed and the run ended normally
+CHECK_FAILED = 1
+SUMMARY = "FAILED CHECKS:"
+
+
 def known_failing(path):
+    """Case name to the one check that it is expected to fail and the reason."""
     known = {}
     if not os.path.exists(path):
         return known
@@ -22,11 +29,35 @@ def known_failing(path):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
-            name, _, reason = line.partition(" ")
-            if not reason.strip():
-                sys.exit(f"{path}: {name} has no reason")
-            known[name] = reason.strip()
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                sys.exit(f"{path}: {fields[0]} needs a check name and a reason")
+            known[fields[0]] = (fields[1], fields[2])
     return known
+
+
+def failed_checks(text):
+    """The check names of the harness's summary line, or None when the run printed none."""
+    for line in reversed(text.splitlines()):
+        if line.startswith(SUMMARY):
+            names = line[len(SUMMARY):].split()
+            return set() if names == ["none"] else set(names)
+    return None
+
+
+def known_verdict(check, status, checks, output_status):
+    """Why a listed case is not a known failure, or an empty string when it is."""
+    if output_status:
+        return "output_check failed"
+    if status == -1:
+        return "ended after the wall-clock time-out"
+    if status != CHECK_FAILED:
+        return f"exit status {status}, crash or abort"
+    if checks is None:
+        return "no summary of failed checks, assertion stop, crash or abort"
+    if checks != {check}:
+        return f"failed {' '.join(sorted(checks)) or 'none'}"
+    return ""
 
 
 def case_costs(path):
@@ -90,6 +121,8 @@ def main():
                       help="write the raw and written masks beside each log")
     args.add_argument("--video", choices=["denoise", "input"],
                       help="expected video of model frames, the case's own choice by default")
+    args.add_argument("--harness-args", default="",
+                      help="further options of the harness, e.g. '--plant-expected 2'")
     args.add_argument("cases", nargs="+")
     opts = args.parse_args()
     known = known_failing(opts.known) if opts.known else {}
@@ -106,6 +139,7 @@ def main():
             command += ["--video", opts.video]
         if opts.mask_dump:
             command += ["--mask-dump", os.path.join(opts.logs, name + ".mask")]
+        command += shlex.split(opts.harness_args)
         checked = output_checks(case)
         video = os.path.join(opts.logs, name + ".video")
         mask = os.path.join(opts.logs, name + ".mask")
@@ -117,16 +151,23 @@ def main():
             if os.path.exists(path):
                 os.remove(path)
         status, seconds = run_timed(command, log, opts.timeout)
-        if checked and status == 0:
+        with open(log) as file:
+            checks = failed_checks(file.read())
+
+        # a known failure must also pass its output checks
+        output_status = 0
+        if checked and (status == 0 or (name in known and checks == {known[name][0]})):
             with open(log, "a") as out:
                 result = subprocess.run([sys.executable, opts.checker, "--case", case,
                                          "--scenes", opts.scenes, "--video", video,
                                          "--mask", mask],
                                         stdout=out, stderr=subprocess.STDOUT)
-            status = result.returncode
+            output_status = result.returncode
+        if status == 0:
+            status = output_status
         with open(log) as file:
             text = file.read()
-        return name, log, status, text, seconds
+        return name, log, status, text, seconds, checks, output_status
 
     # cases share the job slots of make, longest first, and their results are
     # printed in the order given
@@ -138,17 +179,23 @@ def main():
         futures = {case: pool.submit(slots.run, run, case) for case in order}
         results = [futures[case].result() for case in opts.cases]
     with open(os.path.join(opts.logs, "seconds.txt"), "w") as file:
-        for name, _, _, _, seconds in results:
+        for name, _, _, _, seconds, _, _ in results:
             file.write(f"{name} {seconds:.1f}\n")
-    for name, log, status, text, _ in results:
+    for name, log, status, text, _, checks, output_status in results:
         ok = status == 0 and text.rstrip().endswith("PASS")
+        verdict = ""
+        if not ok and name in known:
+            verdict = known_verdict(known[name][0], status, checks, output_status)
         if ok:
             passed.append(name)
             note = " (listed as failing, now passes)" if name in known else ""
             print(f"PASS {name}{note}")
-        elif name in known:
+        elif name in known and not verdict:
             expected.append(name)
-            print(f"KNOWN {name}: {known[name]}")
+            print(f"KNOWN {name} [{known[name][0]}]: {known[name][1]}")
+        elif name in known:
+            failed.append(name)
+            print(f"FAIL {name} ({verdict}, listed as failing {known[name][0]} alone, see {log})")
         else:
             failed.append(name)
             timeout = " after the wall-clock time-out" if status == -1 else ""
