@@ -167,6 +167,17 @@ top-seeds: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
 
 TEST_TARGETS += test-top
 
+# a known failing case with a fault planted must be reported as failing: one expected output
+# beat changed, and a cycle watchdog far below the run's length. Each run ends at its first
+# failed check to keep it short.
+.PHONY: test-known-plant
+test-known-plant: $(TOP_BUILD)/sim/Vegb_top $(TOP_SCENE_FILES)
+	python3 dv/top/known_plant.py --harness $(TOP_BUILD)/sim/Vegb_top --scenes $(TOP_SCENES) \
+	  --known dv/top/KNOWN_FAILING --logs $(TOP_BUILD)/plant_logs \
+	  dv/tests/cases/top_blank_min_64x32.case
+
+TEST_TARGETS += test-known-plant
+
 # output noise on converged background at strength 15, at the top and on the models
 NOISE_TOP_CASES := $(sort $(wildcard dv/tests/cases/noise_top_*.case))
 

@@ -170,6 +170,9 @@ uint32_t knot_gain(double gain) {
 // merged luma of a knot, 0.25 to 16,384
 double knot_luma(int knot) { return std::ldexp(1.0 + (knot % 4) / 4.0, knot / 4 - 2); }
 
+// thrown by fail() to end a run at its first failed check
+struct StopRun {};
+
 class Bench {
  public:
   Bench(const CaseFile& test, const std::string& scenes, uint32_t seed,
@@ -1108,7 +1111,23 @@ class Bench {
       model_.out.clear();
       return;
     }
+    if (plant_frame_ >= 0) plant_expected();
     video_check_.compare(observed_, model_.out);
+  }
+
+  // Test only: the first whole-frame beat from plant_frame_ on is changed before it is
+  // compared, so the run must fail the comparison.
+  void plant_expected() {
+    uint64_t frame = static_cast<uint64_t>(plant_frame_);
+    if (model_.out.empty() || model_.out.back().frame < frame) return;
+    for (OutBeat& beat : model_.out) {
+      if (beat.frame < frame || beat.cut) continue;
+      std::printf("  planted: expected beat of frame %" PRIu64 " (%u,%u) changed from 0x%06x\n",
+                  beat.frame, beat.x, beat.y, beat.data);
+      beat.data ^= 1;
+      plant_frame_ = -1;
+      return;
+    }
   }
 
   void hook_video_check() {
@@ -1708,6 +1727,7 @@ class Bench {
     if (failures_ <= 40) {
       std::printf("ERROR [%s] cycle %" PRIu64 ": %s\n", name.c_str(), cycle_, text.c_str());
     }
+    if (stop_at_failure_) throw StopRun();
   }
 
   const CaseFile& test_;
@@ -1799,6 +1819,8 @@ class Bench {
   uint64_t progress_beats_ = 0;
   uint64_t failures_ = 0;
   std::set<std::string> failed_checks_;
+  bool stop_at_failure_ = false;
+  int64_t plant_frame_ = -1;
   bool in_reset_ = true;
   uint64_t release_cycles_ = 0;
   uint64_t reset_errors_ = 0;
@@ -3255,6 +3277,9 @@ int main(int argc, char** argv) {
   std::string coverage;
   std::string mask_dump;
   std::string video_dump;
+  int64_t plant_frame = -1;
+  uint64_t plant_watchdog = 0;
+  bool stop_at_failure = false;
   for (int index = 1; index < argc; index++) {
     std::string arg = argv[index];
     if (arg == "--case" && index + 1 < argc) case_path = argv[++index];
@@ -3263,6 +3288,9 @@ int main(int argc, char** argv) {
     else if (arg == "--coverage" && index + 1 < argc) coverage = argv[++index];
     else if (arg == "--mask-dump" && index + 1 < argc) mask_dump = argv[++index];
     else if (arg == "--video-dump" && index + 1 < argc) video_dump = argv[++index];
+    else if (arg == "--plant-expected" && index + 1 < argc) plant_frame = std::stoll(argv[++index]);
+    else if (arg == "--plant-watchdog" && index + 1 < argc) plant_watchdog = std::stoull(argv[++index]);
+    else if (arg == "--stop-at-failure") stop_at_failure = true;
   }
   egb::CaseFile test;
   if (case_path.empty() || !test.load(case_path)) {
@@ -3277,7 +3305,15 @@ int main(int argc, char** argv) {
     bench.coverage_path_ = coverage;
     bench.set_mask_dump(mask_dump);
     bench.set_video_dump(video_dump);
-    status = bench.failures_ ? 1 : bench.run();
+    bench.plant_frame_ = plant_frame;
+    if (plant_watchdog) bench.max_cycles_ = plant_watchdog;
+    bench.stop_at_failure_ = stop_at_failure;
+    try {
+      status = bench.failures_ ? 1 : bench.run();
+    } catch (const egb::StopRun&) {
+      status = 1;
+      std::printf("  stopped at the first failed check\n");
+    }
 
     // a run that ends without this line has failures that it could not name
     std::string names;
