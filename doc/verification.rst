@@ -182,6 +182,9 @@ Testbenches
        ``accuracy_*`` and ``noise_top_*``. The ``_fo10`` cases run with
        ``FETCH_OUTSTANDING`` of 10, and ``noise-top`` also runs the models as
        ``noise-model`` does
+   * - ``test-known-plant``
+     - ``top_blank_min_64x32`` with a planted fault must be reported as
+       failing, not as a known failure (`Known failures`_)
    * - ``blank-sweep``
      - each ``*_blank_chain_*`` case without the stream comparison at the
        table's vertical blanking and up to six lines less, for the least at
@@ -243,9 +246,8 @@ Top-level cases
 ---------------
 
 Each case file in ``dv/tests/cases`` names its scene, configuration, injected
-faults and checks. A case expected to fail is listed with its reason in
-``dv/top/KNOWN_FAILING`` and still runs with its result printed. Cases start
-longest first, by ``dv/top/case_costs.txt``. Every case checks the following:
+faults and checks. Cases start longest first, by ``dv/top/case_costs.txt``.
+Every case checks the following:
 
 * The output stream and the records on the model port equal the block
   model's beat by beat (data, ``tuser`` and ``tlast``). A cut model frame may
@@ -274,6 +276,79 @@ The harness reads the eight event counters, DONE_COUNT and FRAME_COUNT after
 every FRAME_DONE and every 10,000 clocks, because no register read is answered
 once a watchdog has stopped the run. It prints the first poll that finds
 OVERFLOW above zero, and the last poll at a watchdog.
+
+Check names
+~~~~~~~~~~~
+
+Every error line of the harness names its check (``ERROR [video] cycle 6702:
+...``). A run that ends normally prints the failed checks in one line before
+its result, such as ``FAILED CHECKS: backlog`` or ``FAILED CHECKS: none``, and
+exits with status 1 when a check failed. A run that stops in an assertion,
+crashes or is killed prints no such line. A check that has no name of its own
+is named after the harness function that makes it, less its ``check_`` prefix
+(``tail``, ``recovered``, ``hdr``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Fails when
+   * - ``video``
+     - an output beat differs from the block model's, is missing, or is
+       sent beyond the model's beats
+   * - ``model``
+     - a record written on the model port differs from the block model's,
+       or a read or write breaks the model's ordering
+   * - ``memory``
+     - a record of the memory image at the end differs from the model's
+   * - ``mask``, ``mask_port``
+     - the mask bursts and zone bank of ``mask: check``, and the mask port's
+       bus rules
+   * - ``frame_done``, ``frame_start``
+     - DONE_COUNT, FRAME_DONE or FRAME_START disagree with the model
+       (`Frame done`_)
+   * - ``counters``
+     - an event counter, its IRQ_STATUS bit or FRAME_COUNT differs from the
+       model at the end
+   * - ``recovered``, ``tail``
+     - the recovery time and the good frames of a tail (`Input overflow`_)
+   * - ``backlog``
+     - ``max_backlog_growth`` is exceeded
+   * - ``watchdog``
+     - the run reaches ``max_cycles``
+   * - ``output_watchdog``
+     - 200,000 clocks pass with ``m_axis_video_tready`` high and no beat
+       taken while the model expects beats
+   * - ``timeout``
+     - a wait of the harness for the block runs out
+   * - ``output_port``, ``model_port``, ``input_port``
+     - a port breaks its protocol or bus attributes
+
+Known failures
+~~~~~~~~~~~~~~
+
+A case that is expected to fail is listed in ``dv/top/KNOWN_FAILING``, one a
+line: the case name, the one check that it is expected to fail, and the
+reason. It still runs in its target. The runner reports it as ``KNOWN`` only
+when the harness exited with status 1, printed its summary, and the summary
+names exactly that check. Output checks of the case must pass as well. Any
+other end is reported as ``FAIL`` with its reason (further failed checks, no
+summary, another exit status or the wall-clock time-out) and fails the
+target. A listed case that passes is reported as passing.
+``dv/top/coverage_check.py``, ``dv/top/mask_scipy.py`` and
+``dv/top/seed_sweep.py`` read the list by case name only. They excuse a listed
+case's missing coverage data, its masks that differ from SciPy and, in
+``top-seeds``, any failure of it.
+
+``make test-known-plant`` runs ``top_blank_min_64x32`` through the runner
+twice with a test-only fault in the harness. ``--plant-expected 2`` changes
+the first expected output beat of frame 2 before it is compared, and
+``--plant-watchdog 20000`` sets the cycle watchdog to 20,000 clocks. Both runs
+also take ``--stop-at-failure``, which ends a run at its first failed check,
+so the two take a few seconds. The target passes only when the runner reports
+the case as ``FAIL`` and exits non-zero, and the run's log names the planted
+check (``video`` or ``watchdog``) among its failed checks.
 
 Case keys
 ~~~~~~~~~
@@ -529,7 +604,7 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
        clocks after every line, no vertical blanking and 135-clock read
        latency (the first three), or one or two lines of vertical blanking
        only at 480 and 167 clocks. All but ``top_blank_min_3840x32`` fail
-       ``max_backlog_growth`` (known failures)
+       their backlog check and no other (`Known failures`_)
    * - ``stress_random_latency``, ``stress_random_latency_mask``
      - 3840x32 at the 4K30 line timing, latencies of 400 to 2,000 ns and
        30% ready deassertion, in the second case on both managers
