@@ -12,6 +12,7 @@ module egb_frame_ctrl
     input  logic                             s_axis_video_tuser,
     input  logic                             s_axis_video_tlast,
     input  logic                             hdr_fc_merged,
+    input  logic                             hdr_fc_sof_held,
     output logic                             fc_regs_commit,
     input  egb_cfg_t                         regs_cfg,
     output egb_snap_t      [            1:0] fc_snap,
@@ -96,10 +97,8 @@ module egb_frame_ctrl
   logic fifo_full;
   logic fifo_head_valid;
   logic fifo_pop;
-  // only the bound checker reads it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [FIFO_COUNT_W-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic held_cut;
 
   // frame state
   state_e state_q;
@@ -253,6 +252,8 @@ module egb_frame_ctrl
   assign at_y_last = (y_q == y_last_q);
   assign emit_ok   = (inflight_q < PIPE_COUNT_W'(PIPE_DEPTH));
   assign gate_open = !sof_waiting_q && frames_push_ready;
+  // the count covers the words still on their way to the head
+  assign held_cut = hdr_fc_sof_held && (fifo_count == '0) && !fifo_push_valid;
 
   always_comb begin
     state_d = state_q;
@@ -303,6 +304,8 @@ module egb_frame_ctrl
               state_d = frame_open_q ? ST_LINE : ST_DONE;
             end
           end
+        end else if (held_cut && frame_open_q) begin
+          state_d = ST_CUT;
         end
       end
 
@@ -328,6 +331,8 @@ module egb_frame_ctrl
               state_d = ST_PAD;
             end
           end
+        end else if (held_cut) begin
+          state_d = ST_CUT;
         end
       end
 
@@ -354,7 +359,9 @@ module egb_frame_ctrl
           emit_beat.pix.luma = VOID_LUMA;
           emit_beat.pix.chroma = VOID_CHROMA;
           cut_frame_d = 1'b1;
-          state_d = ST_GATE;
+          // A cut on a start of frame held in the merge waits for its beat as after a
+          // complete frame, so that the beat does not cut a second time when it arrives.
+          state_d = fifo_head_valid ? ST_GATE : ST_DONE;
         end
       end
 

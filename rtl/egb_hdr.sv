@@ -27,6 +27,7 @@ module egb_hdr
     output logic                              hdr_fc_user,
     output logic                              hdr_fc_last,
     output logic                              hdr_fc_merged,
+    output logic                              hdr_fc_sof_held,
     output egb_hdr_events_t                   hdr_regs_events
 );
 
@@ -431,6 +432,7 @@ module egb_hdr
       .hdr_fc_user     (hdr_fc_user),
       .hdr_fc_last     (hdr_fc_last),
       .hdr_fc_merged   (hdr_fc_merged),
+      .hdr_fc_sof_held (hdr_fc_sof_held),
       .pair_regs_miss  (pair_regs_miss)
   );
 

@@ -25,6 +25,7 @@ module egb_hdr_pair
     output logic                                             hdr_fc_user,
     output logic                                             hdr_fc_last,
     output logic                                             hdr_fc_merged,
+    output logic                                             hdr_fc_sof_held,
     output logic                                             pair_regs_miss
 );
 
@@ -115,6 +116,12 @@ module egb_hdr_pair
   out_t second_q;
   out_t out_q;
   logic out_valid_q;
+
+  // start of frame held
+  logic pend_next_valid;
+  logic pend_next_user;
+  logic pipe_next_empty;
+  logic sof_held_q;
 
   // misses
   logic line_missed_q;
@@ -300,6 +307,24 @@ module egb_hdr_pair
   assign hdr_fc_user = out_q.user;
   assign hdr_fc_last = out_q.last;
   assign hdr_fc_merged = out_q.merged;
+
+  // start of frame held
+  // Taken from the next clock's pair register and pipeline, so the flop rises in the first
+  // clock in which nothing sent ahead of the pending start of frame is left in the merge.
+  assign pend_next_valid = (pend_load || pair_now || cut_now) ? pend_load : pend_valid_q;
+  assign pend_next_user = pend_load ? arrive_pix.user : pend_q.user;
+  assign pipe_next_empty = !entry_now && !ctrl_merge_valid && (side_valid_q == '0) &&
+      !second_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_held_q <= 1'b0;
+    end else begin
+      sof_held_q <= pend_next_valid && pend_next_user && pipe_next_empty;
+    end
+  end
+
+  assign hdr_fc_sof_held = sof_held_q;
 
   // one miss per short line with a pixel that has no long pixel
   assign miss_now = arrive_merged && !store_ctrl_hit && !(line_missed_q && !arrive.first);

@@ -114,6 +114,7 @@ module egb_top
   logic hdr_fc_user;
   logic hdr_fc_last;
   logic hdr_fc_merged;
+  logic hdr_fc_sof_held;
   egb_hdr_events_t hdr_regs_events;
   // the merge does not wait for it, only the bound checker reads it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -291,6 +292,7 @@ module egb_top
       .hdr_fc_user        (hdr_fc_user),
       .hdr_fc_last        (hdr_fc_last),
       .hdr_fc_merged      (hdr_fc_merged),
+      .hdr_fc_sof_held    (hdr_fc_sof_held),
       .hdr_regs_events    (hdr_regs_events)
   );
 
@@ -303,6 +305,7 @@ module egb_top
       .s_axis_video_tuser   (hdr_fc_user),
       .s_axis_video_tlast   (hdr_fc_last),
       .hdr_fc_merged        (hdr_fc_merged),
+      .hdr_fc_sof_held      (hdr_fc_sof_held),
       .fc_regs_commit       (fc_regs_commit),
       .regs_cfg             (regs_cfg),
       .fc_snap              (fc_snap),

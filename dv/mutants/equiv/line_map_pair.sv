@@ -49,6 +49,7 @@ module line_map_pair
       .s_axis_video_tuser   (s_axis_video_tuser),
       .s_axis_video_tlast   (s_axis_video_tlast),
       .hdr_fc_merged        (1'b0),
+      .hdr_fc_sof_held      (1'b0),
       .fc_regs_commit       (),
       .regs_cfg             (regs_cfg),
       .fc_snap              (),
