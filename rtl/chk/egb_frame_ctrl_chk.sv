@@ -10,6 +10,9 @@ module egb_frame_ctrl_chk
     input logic                           fifo_full,
     input logic      [              12:0] fifo_count,
     input logic                           overflow_d,
+    input logic                           hdr_fc_sof_held,
+    input logic                           frame_open_q,
+    input logic                           cut_frame_d,
     input logic                           fc_regs_overflow,
     input logic                           fc_regs_commit,
     input logic                           sof_waiting_q,
@@ -148,6 +151,7 @@ module egb_frame_ctrl_chk
   // hdr mark of the last model frame, taken from the start of frame at the fifo head
   localparam int unsigned HEAD_MERGED = 22;
   localparam int unsigned HEAD_TUSER = 21;
+  localparam int unsigned HEAD_TLAST = 20;
 
   logic last_mark_q;
   logic mark_seen_q;
@@ -170,6 +174,50 @@ module egb_frame_ctrl_chk
       start_fire && !snap_next.cfg.bypass && mark_seen_q && (fifo_head[HEAD_MERGED] != last_mark_q)
       |-> snap_next.invalidate)
   else $error("model frame with another hdr mark than the last not invalidated");
+
+  // cuts
+  // A cut needs its start of frame at the fifo head, or one held in the merge with every
+  // beat before it produced. Padding of a short line always comes before a cut.
+  logic pad_owed_q;
+  logic held_ready_q;
+  logic cut_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad_owed_q <= 1'b0;
+      held_ready_q <= 1'b0;
+      cut_seen_q <= 1'b0;
+    end else begin
+      if (start_fire || (emit && emit_pix.eol)) begin
+        pad_owed_q <= 1'b0;
+      end else if (emit && !emit_pix.cut && (emit_pix.pad || fifo_head[HEAD_TLAST])) begin
+        pad_owed_q <= 1'b1;
+      end
+      if (start_fire || cut_frame_d) begin
+        held_ready_q <= 1'b0;
+      end else if (hdr_fc_sof_held && (fifo_count == '0) && !fifo_push_valid && frame_open_q &&
+          !pad_owed_q) begin
+        held_ready_q <= 1'b1;
+      end
+      if (start_fire || cut_frame_d) begin
+        cut_seen_q <= cut_frame_d;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) cut_frame_d |-> frame_open_q && !pad_owed_q)
+  else $error("cut with no frame open or inside the padding of a short line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_frame_d |-> (fifo_head_valid && fifo_head[HEAD_TUSER]) || held_ready_q)
+  else $error("cut without a start of frame at the fifo head or held in the merge");
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_ready_q |-> !emit || emit_pix.cut)
+  else $error("pixel produced after every beat ahead of a held start of frame was read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_seen_q && fifo_head_valid |-> fifo_head[HEAD_TUSER])
+  else $error("beat other than a start of frame read after a cut");
 
   assert property (@(posedge clk) disable iff (!rst_n) frame_done |=> fc_regs_frame_done)
   else $error("frame done not reported");

@@ -29,6 +29,7 @@ module egb_hdr_chk
     input logic                              hdr_fc_user,
     input logic                              hdr_fc_last,
     input logic                              hdr_fc_merged,
+    input logic                              hdr_fc_sof_held,
     input egb_hdr_events_t                   hdr_regs_events,
     input egb_hdr_cfg_t                      cfg_q,
     input egb_hdr_cfg_t    [            1:0] cfg_copy_q,
@@ -112,6 +113,14 @@ module egb_hdr_chk
   beat_t [D:0] due_q;
   logic frame_seen_q;
   logic frame_merged_q;
+
+  // start of frame held, the schedule's pending beat seen at the pair register
+  localparam int unsigned HELD_LAG = 1 + WAIT;
+  logic [15:0] sent_count_q;
+  logic [15:0] out_count_q;
+  logic [HELD_LAG-1:0] held_pend_q;
+  logic [HELD_LAG-1:0][15:0] held_ahead_q;
+  logic held_expected;
 
   // long line lengths
   logic store_beat;
@@ -303,6 +312,33 @@ module egb_hdr_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(pair_side_valid && pair_second_valid))
   else $error("second pixel meets a first pixel at the output");
+
+  // start of frame held
+  // The pending beat reaches the pair register HELD_LAG clocks after the schedule holds it.
+  // Every beat scheduled before it is ahead of it, and it is held once all of those left.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_count_q <= '0;
+      out_count_q  <= '0;
+      held_pend_q  <= '0;
+      held_ahead_q <= '0;
+    end else begin
+      sent_count_q <= sent_count_q + 16'(due_now.valid) + 16'(due_next.valid);
+      out_count_q  <= out_count_q + 16'(hdr_fc_valid);
+      held_pend_q  <= {held_pend_q[HELD_LAG-2:0], pend_q.valid && pend_q.user};
+      held_ahead_q <= {held_ahead_q[HELD_LAG-2:0], sent_count_q};
+    end
+  end
+
+  assign held_expected = held_pend_q[HELD_LAG-1] && (out_count_q == held_ahead_q[HELD_LAG-1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_fc_sof_held == held_expected)
+  else $error("start of frame held flag differs from the pending beat and the beats ahead");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_fc_sof_held |-> !hdr_fc_valid && !ctrl_merge_valid && !merge_ctrl_valid &&
+      !pair_hold_valid && !pair_side_valid && !pair_second_valid)
+  else $error("start of frame held with a beat still in the merge");
 
   // line lengths of stored long frames
   assign store_beat = long_take && (long_mode == MODE_STORE);

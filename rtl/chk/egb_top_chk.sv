@@ -30,6 +30,7 @@ module egb_top_chk
     input logic s_axis_video_tready,
     input logic s_axis_short_tready,
     input logic hdr_fc_valid,
+    input logic hdr_fc_sof_held,
     input logic fc_hdr_ready
 );
 
@@ -52,6 +53,9 @@ module egb_top_chk
   // the merge output is never stalled
   assert property (@(posedge clk) disable iff (!rst_n) hdr_fc_valid |-> fc_hdr_ready)
   else $error("merged beat sent to a frame controller that is not ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_fc_sof_held |-> !hdr_fc_valid)
+  else $error("start of frame held while the merge sends a beat");
 
   // bypass and model frames never share the output port
   assert property (@(posedge clk) disable iff (!rst_n) !(out_video_valid && denoise_video_valid))
@@ -178,5 +182,6 @@ bind egb_top egb_top_chk u_top_chk (
     .s_axis_video_tready(s_axis_video_tready),
     .s_axis_short_tready(s_axis_short_tready),
     .hdr_fc_valid       (hdr_fc_valid),
+    .hdr_fc_sof_held    (hdr_fc_sof_held),
     .fc_hdr_ready       (fc_hdr_ready)
 );
