@@ -1,5 +1,5 @@
 HDR_SEEDS := 1 2 3
-HDR_PROFILES := normal early modes errors abnormal reset
+HDR_PROFILES := normal early modes errors abnormal reset held
 
 # the package constants are shared with the other units, so unused ones are not reported
 .PHONY: lint-hdr test-hdr

@@ -10,6 +10,8 @@ module tb_hdr;
   localparam int Delay = HDR_DELAY;
   localparam int EventWindow = HDR_DELAY + 2;
   localparam int DrainCycles = 200;
+  // a beat waits in the pair register from this many clocks after its transfer
+  localparam int HeldLag = HDR_DELAY - HDR_MERGE_STAGES - 1;
 
   localparam int EvMiss = 0;
   localparam int EvLongError = 1;
@@ -31,6 +33,15 @@ module tb_hdr;
     bit                     merged;
     logic [AXIS_DATA_W-1:0] data;
   } pixel_t;
+
+  // clocks in which a start of frame waits in the pair register, and its last beat ahead
+  typedef struct {
+    bit merged;
+    bit open;
+    int first_cycle;
+    int last_cycle;
+    int ahead;
+  } held_t;
 
   typedef enum {
     MODE_PASS,
@@ -58,6 +69,7 @@ module tb_hdr;
   logic hdr_fc_user;
   logic hdr_fc_last;
   logic hdr_fc_merged;
+  logic hdr_fc_sof_held;
   egb_hdr_events_t hdr_regs_events;
 
   egb_hdr #(
@@ -97,6 +109,7 @@ module tb_hdr;
   int stagger_lines;
   int fixed_width;
   int frame_blank;
+  int held_pct;
   bit early_sof;
   bit independent;
   bit with_reset;
@@ -116,6 +129,8 @@ module tb_hdr;
     foreach (widths[line]) begin
       for (int x = 0; x < widths[line]; x++) begin
         if (beats == cut) return;
+        if (beats == 1 && held_pct != 0 && $urandom_range(99) < held_pct)
+          add_idle(plan, $urandom_range(Delay, Delay + 20));
         while ($urandom_range(99) < gap_pct) plan.push_back('0);
         plan.push_back('{1'b1, beats == 0, x == widths[line] - 1, random_data()});
         beats++;
@@ -344,6 +359,7 @@ module tb_hdr;
   pixel_t short_pend_pixel;
   pixel_t expected[int];
   int event_due[Events][$];
+  held_t held_windows[$];
 
   // long frames that were stored, by number
   int frame_first_slot[int];
@@ -387,6 +403,7 @@ module tb_hdr;
   int count_same_clock;
   int count_double_drop;
   int count_resets;
+  int count_held[2];
 
   function automatic void model_reset();
     long_mode = MODE_PASS;
@@ -397,6 +414,7 @@ module tb_hdr;
     short_pend = 1'b0;
     expected.delete();
     for (int index = 0; index < Events; index++) event_due[index].delete();
+    held_windows.delete();
     long_frame = -1;
     long_error = 1'b0;
     next_slot = 0;
@@ -417,11 +435,31 @@ module tb_hdr;
     event_due[kind].push_back(cycle);
   endfunction
 
+  // a start of frame is held from its arrival in the pair register until it leaves, once
+  // every pixel due before it has been sent
+  function automatic void held_open(pixel_t pixel);
+    int last_due;
+    if (!pixel.user) return;
+    if (!expected.last(last_due)) last_due = -1;
+    held_windows.push_back('{pixel.merged, 1'b1, cycle + HeldLag, 0, last_due});
+  endfunction
+
+  function automatic void held_close(pixel_t pixel);
+    if (!pixel.user) return;
+    foreach (held_windows[index]) begin
+      if (held_windows[index].open && held_windows[index].merged == pixel.merged) begin
+        held_windows[index].open  = 1'b0;
+        held_windows[index].last_cycle = cycle + HeldLag - 1;
+      end
+    end
+  endfunction
+
   // a beat of the selected stream, paired as the table of pair timing gives
   function automatic void take_pixel(ref bit pend, ref pixel_t pend_pixel, input pixel_t pixel);
     if (pend) begin
       expect_pixel(cycle + Delay, pend_pixel);
       expect_pixel(cycle + Delay + 1, pixel);
+      held_close(pend_pixel);
       pend = 1'b0;
       count_pairs++;
     end else if (pixel.last) begin
@@ -430,12 +468,14 @@ module tb_hdr;
     end else begin
       pend = 1'b1;
       pend_pixel = pixel;
+      held_open(pixel);
     end
   endfunction
 
   function automatic void cut_pixel(ref bit pend, ref pixel_t pend_pixel);
     if (pend) begin
       expect_pixel(cycle + Delay, pend_pixel);
+      held_close(pend_pixel);
       pend = 1'b0;
       count_lone_cut++;
     end
@@ -602,6 +642,24 @@ module tb_hdr;
       fail("output beat not due");
     end
 
+    begin
+      bit held_expected = 1'b0;
+      bit held_merged = 1'b0;
+      foreach (held_windows[index]) begin
+        if (held_windows[index].first_cycle <= cycle &&
+            (held_windows[index].open || cycle <= held_windows[index].last_cycle) &&
+            held_windows[index].ahead < cycle) begin
+          held_expected = 1'b1;
+          held_merged = held_windows[index].merged;
+        end
+      end
+      while (held_windows.size() != 0 && !held_windows[0].open && held_windows[0].last_cycle < cycle)
+        void'(held_windows.pop_front());
+      if (hdr_fc_sof_held !== held_expected)
+        fail($sformatf("start of frame held %b, expected %b", hdr_fc_sof_held, held_expected));
+      if (held_expected) count_held[held_merged]++;
+    end
+
     if (hdr_regs_events.start !== start_expected) fail("HDR_START not with its start of frame");
     for (int kind = 0; kind < Events; kind++) begin
       if (kind_bits[kind]) begin
@@ -634,6 +692,7 @@ module tb_hdr;
     stagger_lines = 1;
     fixed_width = 0;
     frame_blank = 5;
+    held_pct = 0;
     early_sof = 1'b0;
     independent = 1'b0;
     with_reset = 1'b0;
@@ -672,6 +731,12 @@ module tb_hdr;
         tiny_pct = 20;
         gap_pct = 35;
         independent = 1'b1;
+      end
+      "held": begin
+        enable_pct = 60;
+        cut_pct = 35;
+        held_pct = 60;
+        stagger_lines = $urandom_range(1, 2);
       end
       "reset": begin
         enable_pct = 70;
@@ -749,6 +814,8 @@ module tb_hdr;
         (count_ended == 0 || count_same_clock == 0 || count_double_drop == 0))
       fail("no merged frame ended by a long frame, no starts in one clock, or no two drops in one");
     if (profile == "reset" && count_resets == 0) fail("no reset in traffic");
+    if (profile == "held" && (count_held[0] == 0 || count_held[1] == 0))
+      fail("no start of frame held in a passed-through and in a merged frame");
 
     $display("hdr %s seed %0d: %0d cycles, beats in pass %0d merged %0d, out pass %0d merged %0d",
              profile, seed, run_cycles, count_in[0], count_in[1], count_out[0], count_out[1]);
@@ -758,6 +825,8 @@ module tb_hdr;
              count_ended, count_same_clock, count_double_drop);
     $display("  matched lines %0d, long pixels %0d, resets %0d", count_matched_lines, count_hits,
              count_resets);
+    $display("  start of frame held: pass %0d clocks, merged %0d clocks", count_held[0],
+             count_held[1]);
     $display("  events miss %0d long_error %0d unmerged %0d short_drop %0d off_drop %0d",
              count_events[EvMiss], count_events[EvLongError], count_events[EvUnmerged],
              count_events[EvShortDrop], count_events[EvOffDrop]);

@@ -67,6 +67,9 @@ module tb_hdr_model_top
       .hdr_fc_user        (out_user),
       .hdr_fc_last        (out_last),
       .hdr_fc_merged      (out_merged),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .hdr_fc_sof_held    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .hdr_regs_events    (hdr_regs_events)
   );
 
