@@ -186,6 +186,12 @@ the paths between units.
 
    * - Path
      - Signals and contents
+   * - HDR merge to frame controller
+     - ``hdr_fc_valid`` with ``hdr_fc_data``, ``hdr_fc_user``,
+       ``hdr_fc_last`` and the frame's mark ``hdr_fc_merged``, one beat per
+       clock and never stalled, and ``hdr_fc_sof_held``, high while a start
+       of frame waits in the pair register with no earlier beat left in the
+       merge. All of them leave flops of the merge.
    * - frame controller to engine
      - ``fc_eng_valid``, ``fc_eng_ready`` and ``fc_eng_pix`` (``egb_pix_t``),
        one beat per pixel in raster order, padding pixels included
@@ -604,6 +610,14 @@ to the output register, and the second pixel of a pair follows a clock later
 from a holding register. Beside the datapath travel the beats' ``tuser`` and
 ``tlast``, the frame's mark, the lone flag and the upper four data bits of
 passed-through beats, so these leave as they came.
+
+A flop beside the pair register drives ``hdr_fc_sof_held``. It is high while
+the register holds a beat with ``tuser`` and every beat that entered the
+datapath before it has left the output register, and it falls when the beat
+leaves the register or at reset. The frame controller cuts its open frame on
+it in the line and long-line skip states once its input FIFO count is zero
+and no beat is being written, and then waits for the beat as after a
+complete frame, so the beat starts its frame without a second cut.
 
 .. list-table::
    :header-rows: 1

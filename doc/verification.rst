@@ -143,8 +143,9 @@ Testbenches
    * - ``test-hdr``
      - the HDR merge unit at ``MAX_WIDTH`` 64 and ``HDR_LINES`` 4 against the
        merge model: both streams with gaps, odd and cut lines, length errors,
-       staggers, mode changes, hold and reset, every output beat in its clock
-       and every event count within ``D + 2`` clocks
+       staggers, mode changes, hold, reset and pauses after a start of frame,
+       every output beat and ``hdr_fc_sof_held`` in their clocks, and every
+       event count within ``D + 2`` clocks
    * - ``test-hdr-store``
      - the line store against a reference written from the store's rules:
        random long and short traffic with gaps, claims, ends, aborts, lookups

@@ -113,6 +113,8 @@ a lone pixel ``D`` clocks after the long start of frame that ended the frame.
 This holds with HDR off as well: a long beat at an even position without
 ``tlast`` reaches the frame controller only after the next long beat, so a
 stream that stops in the middle of a pair leaves its last beat in the merge.
+When that beat carries ``tuser``, the frame controller ends the open frame
+without waiting for it (`Video streams and frames`_, Lines and frames).
 The merge output never stalls, so the frame controller takes a beat in every
 clock in which the merge sends one.
 

@@ -192,6 +192,11 @@ at a line boundary. The records that a cut frame did not reach keep their
 contents, and the line initialization map decides whether they are
 initialized later.
 
+A start of frame that waits in the HDR merge for its partner
+(`Staggered HDR merge`_, Pairs and timing) cuts the open frame in the same
+way once every beat sent before it has been read and produced, padding
+included. The beat itself starts its frame when it is read.
+
 Events
 ~~~~~~
 
@@ -216,7 +221,8 @@ Events
        not counting the dropped rest of a long last line
      - per frame
    * - CUT_FRAME
-     - a beat with ``tuser`` is read while a frame is open
+     - a beat with ``tuser`` is read, or a start of frame waits in the HDR
+       merge, while a frame is open
      - per frame
    * - FRAME_START
      - a start of frame is committed
