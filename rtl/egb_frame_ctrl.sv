@@ -253,7 +253,7 @@ module egb_frame_ctrl
   assign emit_ok   = (inflight_q < PIPE_COUNT_W'(PIPE_DEPTH));
   assign gate_open = !sof_waiting_q && frames_push_ready;
   // the count covers the words still on their way to the head
-  assign held_cut = hdr_fc_sof_held && (fifo_count == '0) && !fifo_push_valid;
+  assign held_cut = hdr_fc_sof_held && (fifo_count == '0) && !fifo_push_valid && frame_open_q;
 
   always_comb begin
     state_d = state_q;
@@ -304,7 +304,7 @@ module egb_frame_ctrl
               state_d = frame_open_q ? ST_LINE : ST_DONE;
             end
           end
-        end else if (held_cut && frame_open_q) begin
+        end else if (held_cut) begin
           state_d = ST_CUT;
         end
       end
