@@ -116,6 +116,8 @@ struct Config {
   // -1 marks every beat of an erroring read burst, else that beat only
   int rd_error_beat = -1;
   bool wr_error_updates_mem = false;
+  // an erroring write burst leaves the complement of its strobed bytes
+  bool wr_error_inverts = false;
   // read data sampled at AR accept; write data lands when B is sent
   bool rd_sample_at_accept = true;
   bool wr_visible_at_b = true;
@@ -473,9 +475,8 @@ class AxiMem {
         size_t at = size_t(beat) * cfg_.data_bytes + i;
         b.data[at] = byte;
         b.strobes[at] = uint8_t((w.strb >> i) & 1);
-        if (!cfg_.wr_visible_at_b && ((w.strb >> i) & 1) &&
-            (b.resp == RESP_OKAY || cfg_.wr_error_updates_mem))
-          write_byte(lane0 + i, byte);
+        if (!cfg_.wr_visible_at_b && ((w.strb >> i) & 1) && lands(b))
+          write_byte(lane0 + i, stored(b, byte));
       }
       if (on_w_beat) on_w_beat(b, beat, addr, w.data, w.strb, w.last, cycle_);
       b.beats_done++;
@@ -510,17 +511,24 @@ class AxiMem {
     if (strb == 0) violation(where + ": empty strobes");
   }
 
+  bool lands(const Burst& b) const {
+    return b.resp == RESP_OKAY || cfg_.wr_error_updates_mem || cfg_.wr_error_inverts;
+  }
+  uint8_t stored(const Burst& b, uint8_t byte) const {
+    return b.resp != RESP_OKAY && cfg_.wr_error_inverts ? uint8_t(~byte) : byte;
+  }
+
   void retire_b() {
     Burst b = std::move(b_q_.front());
     b_q_.pop_front();
     cnt_.b_resps++;
     cnt_.wr_outstanding--;
-    if (cfg_.wr_visible_at_b && (b.resp == RESP_OKAY || cfg_.wr_error_updates_mem)) {
+    if (cfg_.wr_visible_at_b && lands(b)) {
       for (uint32_t beat = 0; beat <= b.len; beat++) {
         uint64_t lane0 = beat_addr(b, beat) & ~uint64_t(cfg_.data_bytes - 1);
         for (int i = 0; i < cfg_.data_bytes; i++) {
           size_t at = size_t(beat) * cfg_.data_bytes + i;
-          if (b.strobes[at]) write_byte(lane0 + i, b.data[at]);
+          if (b.strobes[at]) write_byte(lane0 + i, stored(b, b.data[at]));
         }
       }
     }

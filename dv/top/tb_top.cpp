@@ -215,11 +215,13 @@ class Bench {
         mem.rules.push_back(rule);
       }
     }
+    configure_failed_writes(settings, mem);
     read_latency_max_ = mem.rd_latency_max;
     mem_.reset(new axi_mem::AxiMem(mem));
     mem_->uninit = garbage_byte;
     model_.garbage = garbage_record;
     hook_memory();
+    hook_failed_writes();
     hook_mask_port();
     hook_frame_kinds();
     for (const std::string& word : CaseFile::words(test.get("zone_swap_reads"))) {
@@ -301,6 +303,7 @@ class Bench {
       poll_interval_ = static_cast<uint64_t>(test.number("counter_poll", 10000));
     }
     compare_ = test.number("compare", 1) != 0;
+    idle_done_ = test.number("idle_done", 0) != 0;
     std::string video_path = test.get("video");
     for (int index = 1; index + 1 < argc; index++) {
       if (std::string(argv[index]) == "--video") video_path = argv[index + 1];
@@ -432,6 +435,7 @@ class Bench {
       swap_edges_.push_back(cycle_);
     }
 
+    cut_at_held_start();
     settle_input_beats(taken, short_taken);
     apb_->after_edge();
     video_->after_edge();
@@ -1559,6 +1563,15 @@ class Bench {
   uint64_t first_drop_cycle_ = 0;
   uint64_t last_drop_cycle_ = 0;
 
+  // failed model writes that leave other data in memory
+  uint64_t failed_bursts_ = 0;
+  uint64_t failed_records_ = 0;
+  uint64_t failed_errors_ = 0;
+
+  // idle_done, and a start of frame that is its stream's last beat
+  bool idle_done_ = false;
+  uint64_t held_start_edge_ = 0;
+
   // the recovery time's terms
   static constexpr size_t kFifoBeats = 4096;
   struct LineState {
@@ -1669,6 +1682,14 @@ class Bench {
   void swap_read_stream();
   void check_swap_reads();
   void check_backlog();
+  void check_delay_growth();
+  void configure_failed_writes(std::map<std::string, std::string>& settings,
+                               axi_mem::Config& mem);
+  void hook_failed_writes();
+  void check_failed_write(const axi_mem::Burst& burst, uint32_t resp);
+  void check_failed_writes();
+  void cut_at_held_start();
+  bool finish_idle();
 
   static void range(std::map<std::string, std::string>& settings, const std::string& key,
                     uint32_t& low, uint32_t& high, uint32_t low_default,
@@ -2845,6 +2866,7 @@ void Bench::final_checks() {
   std::printf("  longest output line %" PRIu64 " clocks, line ends every %.1f clocks on average\n",
               longest, intervals ? static_cast<double>(interval_sum) / intervals : 0.0);
   check_backlog();
+  check_delay_growth();
   uint64_t span_limit = static_cast<uint64_t>(test_.number("max_line_span", 0));
   if (span_limit && longest > span_limit) {
     fail("an output line took more than " + std::to_string(span_limit) + " clocks");
@@ -2938,6 +2960,150 @@ void Bench::check_backlog() {
   if (highest - first > test_.number("max_backlog_growth")) {
     fail("the block fell behind the input by " + std::to_string(highest - first) + " beats");
   }
+}
+
+// From frame 1 on, the clocks from a start of frame at the frame controller's input to the
+// frame's first output beat may exceed those of frame 0 by at most max_delay_growth.
+void Bench::check_delay_growth() {
+  if (!test_.has("max_delay_growth")) return;
+  size_t frames = std::min(input_starts_.size(), output_starts_.size());
+  if (frames < 2 || test_.has("reset") || !faults_.empty()) {
+    fail("the delay check needs two frames or more, each sent whole, and no reset");
+    return;
+  }
+  if (input_starts_.size() != output_starts_.size()) {
+    std::printf("  %zu starts of frame at the input, %zu at the output\n", input_starts_.size(),
+                output_starts_.size());
+  }
+  int64_t first = static_cast<int64_t>(output_starts_[0] - input_starts_[0]);
+  int64_t highest = first;
+  int64_t last = first;
+  size_t worst = 0;
+  for (size_t frame = 1; frame < frames; frame++) {
+    last = static_cast<int64_t>(output_starts_[frame] - input_starts_[frame]);
+    if (frame == 1 || last > highest) {
+      highest = last;
+      worst = frame;
+    }
+  }
+  int64_t limit = test_.number("max_delay_growth");
+  std::printf("  clocks from an input start of frame to its output start of frame: frame 0 %"
+              PRId64 ", last %" PRId64 ", highest %" PRId64 " (frame %zu), allowed %" PRId64 "\n",
+              first, last, highest, worst, first + limit);
+  if (highest - first > limit) {
+    fail("the delay from input to output start of frame grew by " +
+         std::to_string(highest - first) + " clocks by frame " + std::to_string(worst));
+  }
+}
+
+// mem: wr_err_data=invert makes a write burst answered with an error leave the complement of
+// its data, so that a design that reads those records again gets something else than it wrote
+void Bench::configure_failed_writes(std::map<std::string, std::string>& settings,
+                                    axi_mem::Config& mem) {
+  if (!settings.count("wr_err_data")) return;
+  const std::string& kind = settings["wr_err_data"];
+  if (kind == "invert") {
+    mem.wr_error_inverts = true;
+  } else if (kind != "keep") {
+    fail("wr_err_data takes keep and invert: " + kind);
+  }
+}
+
+void Bench::hook_failed_writes() {
+  if (!mem_->config().wr_error_inverts) return;
+  auto before = mem_->on_b;
+  mem_->on_b = [this, before](const axi_mem::Burst& burst, uint32_t resp, uint64_t cycle) {
+    if (before) before(burst, resp, cycle);
+    if (resp != axi_mem::RESP_OKAY) check_failed_write(burst, resp);
+  };
+}
+
+// every record of the failed burst holds the complement of its data, which differs from the
+// record that the block model holds there
+void Bench::check_failed_write(const axi_mem::Burst& burst, uint32_t resp) {
+  const FrameConfig& cfg = regs_.committed();
+  uint64_t pairs = std::max<uint64_t>(cfg.engine.width / 2, 1);
+  uint64_t first = UINT64_MAX, last = 0, records = 0, wrong = 0;
+  for (size_t at = 0; at + kRecordBytes <= burst.data.size(); at += kRecordBytes) {
+    if (!burst.strobes[at]) continue;
+    uint64_t addr = burst.addr + at;
+    uint8_t bytes[kRecordBytes];
+    mem_->read_bytes(addr, bytes, kRecordBytes);
+    uint32_t words[16] = {};
+    for (uint32_t byte = 0; byte < kRecordBytes; byte++) {
+      if (bytes[byte] != static_cast<uint8_t>(~burst.data[at + byte])) wrong++;
+      words[byte / 4] |= static_cast<uint32_t>(bytes[byte]) << (8 * (byte % 4));
+    }
+    if (words_to_bits(words) == model_.image(addr)) wrong++;
+    uint64_t record = (addr - cfg.model_base) / kRecordBytes;
+    first = std::min(first, record);
+    last = std::max(last, record);
+    records++;
+  }
+  failed_bursts_++;
+  failed_records_ += records;
+  failed_errors_ += wrong;
+  std::printf("  write burst %" PRIu64 " at 0x%" PRIx64 " answered %s: records %" PRIu64
+              " to %" PRIu64 " (lines %" PRIu64 " to %" PRIu64 ") %s\n",
+              burst.number, burst.addr, resp == axi_mem::RESP_DECERR ? "DECERR" : "SLVERR",
+              first, last, first / pairs, last / pairs,
+              wrong ? "do not all hold the complement of their data"
+                    : "hold the complement of their data");
+}
+
+void Bench::check_failed_writes() {
+  if (!mem_->config().wr_error_inverts) return;
+  if (failed_bursts_ == 0 || failed_records_ == 0) {
+    fail("no failed write burst left other data in memory");
+  }
+  if (failed_errors_) {
+    fail("a failed write burst left records that are not the complement of its data");
+  }
+}
+
+// A start of frame that is its stream's last beat waits in the merge for a partner that never
+// comes. The frame controller cuts the open frame at it once every beat sent before it has been
+// produced, and the beat starts no frame while it waits.
+void Bench::cut_at_held_start() {
+  if (!idle_done_ || in_reset_ || held_start_edge_) return;
+  bool short_stream = false;
+  uint64_t taken = 0;
+  if (!hdr_.start_waiting(short_stream, taken)) return;
+  bool stopped = short_stream ? short_->idle() && short_pending_.empty() : video_->idle();
+  if (!stopped || cycle_ < taken + HdrModel::kDelay + 2 || !hdr_.out.empty()) return;
+  InBeat held;
+  held.held_start = true;
+  model_.push_beat(held);
+  held_start_edge_ = cycle_;
+  std::printf("  start of frame taken at edge %" PRIu64 " waits in the merge for its partner\n",
+              taken);
+}
+
+// The input stays idle after the case's frames. T clocks after the last beat that either
+// stream transferred every frame that has ended must be done and neither AXI manager may have a
+// transaction open. The last start of frame still waits in the merge and starts no frame.
+bool Bench::finish_idle() {
+  if (!idle_done_) return false;
+  if (test_.has("tail")) fail("idle_done and tail exclude each other");
+  if (!wait_for([this] { return streams_idle(); }, max_cycles_, "the case's own frames")) {
+    return true;
+  }
+  uint64_t clocks = recovery_clocks();
+  uint64_t until = last_stream_beat_ + clocks;
+  if (!wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the completion time")) {
+    return true;
+  }
+  std::printf("  last beat transferred at edge %" PRIu64 ", T %" PRIu64 " clocks\n",
+              last_stream_beat_, clocks);
+  check_recovered(clocks);
+  for (int index = 0; index < 2000 && !timed_out_; index++) tick();
+  model_.advance();
+  compare_output();
+  video_check_.finish(observed_, model_.out);
+  if (!held_start_edge_ || hdr_.pending() == 0) {
+    fail("the case must end on a start of frame that waits in the merge for its partner");
+  }
+  return true;
 }
 
 // reset values, read-write fields, clamps and unmapped addresses
@@ -3215,7 +3381,7 @@ int Bench::run() {
     if (test_.has("random")) randomize_config();
   }
   if (!timed_out_) run_tail(frames);
-  drain();
+  if (!finish_idle()) drain();
   final_checks();
   check_swap_reads();
   check_tail();
@@ -3223,6 +3389,7 @@ int Bench::run() {
   check_chroma_drift();
   check_bypass();
   check_mask();
+  check_failed_writes();
   return failures_ ? 1 : 0;
 }
 

@@ -45,6 +45,16 @@ size_t HdrModel::pending() const {
   return (long_waiting_.valid ? 1 : 0) + (short_waiting_.valid ? 1 : 0);
 }
 
+bool HdrModel::start_waiting(bool& short_stream, uint64_t& cycle) const {
+  const Waiting* waiting = nullptr;
+  if (long_waiting_.valid && long_waiting_.beat.user) waiting = &long_waiting_;
+  if (short_waiting_.valid && short_waiting_.beat.user) waiting = &short_waiting_;
+  if (!waiting) return false;
+  short_stream = waiting == &short_waiting_;
+  cycle = waiting->cycle;
+  return true;
+}
+
 void HdrModel::note(uint64_t cycle, const std::string& text) {
   if (notes.size() < 100) notes.push_back("clock " + std::to_string(cycle) + ": " + text);
 }
@@ -127,6 +137,7 @@ void HdrModel::long_beat(uint64_t cycle, const HdrBeat& beat, const HdrConfig& s
       } else {
         long_waiting_.valid = true;
         long_waiting_.beat = beat;
+        long_waiting_.cycle = cycle;
       }
       break;
     case Mode::kStored:
@@ -263,6 +274,7 @@ void HdrModel::merge_beat(uint64_t cycle, const HdrBeat& beat) {
   Waiting pixel;
   pixel.valid = true;
   pixel.beat = beat;
+  pixel.cycle = cycle;
   pixel.pixel.short_y = beat.data & 0x3FF;
   pixel.pixel.short_c = (beat.data >> 10) & 0x3FF;
   if (line_matched_) {

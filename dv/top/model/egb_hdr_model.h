@@ -74,6 +74,9 @@ class HdrModel {
   // beats waiting for a partner
   size_t pending() const;
 
+  // a start of frame that waits for its partner, its stream and the clock it was transferred in
+  bool start_waiting(bool& short_stream, uint64_t& cycle) const;
+
   // the active merge settings
   const HdrConfig& active() const { return active_; }
 
@@ -110,6 +113,7 @@ class HdrModel {
     bool valid = false;
     HdrBeat beat;
     HdrPixel pixel;
+    uint64_t cycle = 0;
   };
 
   void long_beat(uint64_t cycle, const HdrBeat& beat, const HdrConfig& shadow, bool hold);

@@ -135,6 +135,15 @@ bool TopModel::writes_pending() const {
 bool TopModel::step_controller() {
   if (beats_.empty()) return false;
   InBeat beat = beats_.front();
+  if (beat.held_start) {
+    beats_.pop_front();
+    if (open_) {
+      events[kEvCutFrame]++;
+      end_frame(true);
+      phase_ = Phase::kIdle;
+    }
+    return true;
+  }
   if (beat.user) {
     if (commits_.empty()) return false;
     beats_.pop_front();

@@ -23,6 +23,9 @@ struct InBeat {
   bool last = false;
   // the HDR merge's mark, taken with the start of frame
   bool merged = false;
+  // a start of frame that waits in the HDR merge for its partner: it cuts the
+  // open frame and starts none
+  bool held_start = false;
 };
 
 struct OutBeat {
