@@ -304,6 +304,7 @@ void TopModel::end_frame(bool cut) {
   }
   if (input_video) frame.video_done = true;
   if (!frame.bypass) zone_carry_ = frame.zone_pending & ~frame.zone_passed;
+  mark_cut_line(frame);
 }
 
 // engine, writeback and memory
@@ -556,7 +557,17 @@ void TopModel::response(const std::vector<uint64_t>& addrs, uint32_t resp) {
         map_[written.line] = 0;
       }
     }
+    if (resp != kRespOkay) mark_cut_line(frame);
   }
+}
+
+// The line a frame was cut in is reported only when a write of one of its
+// records failed, and then with error. The error can come before or after the
+// cut.
+void TopModel::mark_cut_line(const Frame& frame) {
+  if (frame.bypass || !frame.cut) return;
+  if (frame.cut_line >= frame.line_error.size()) return;
+  if (frame.line_error[frame.cut_line]) map_[frame.cut_line] = 1;
 }
 
 bool TopModel::step_memory() {

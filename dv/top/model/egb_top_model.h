@@ -168,6 +168,7 @@ class TopModel {
   bool step_memory();
   bool write_record(uint64_t addr, const Bits256& data);
   void response(const std::vector<uint64_t>& addrs, uint32_t resp);
+  void mark_cut_line(const Frame& frame);
   Frame* engine_frame();
   bool pairs_known(Frame& frame, uint64_t& total);
   void engine_begin(Frame& frame);
