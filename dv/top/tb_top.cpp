@@ -3090,11 +3090,19 @@ bool Bench::finish_idle() {
   }
   uint64_t clocks = recovery_clocks();
   uint64_t until = last_stream_beat_ + clocks;
-  if (!wait_for([this, until] { return cycle_ >= until; }, clocks + 1, "the completion time")) {
-    return true;
+  uint64_t done_at = 0;
+  auto waited = [this, until, &done_at] {
+    if (!done_at && done_count_ >= model_.frames_ended() - ended_at_epoch_) done_at = cycle_;
+    return cycle_ >= until;
+  };
+  if (!wait_for(waited, clocks + 1, "the completion time")) return true;
+  std::printf("  last beat transferred at edge %" PRIu64 ", T %" PRIu64 " clocks", last_stream_beat_,
+              clocks);
+  if (done_at) {
+    std::printf(", every frame that has ended done by edge %" PRIu64 "\n", done_at);
+  } else {
+    std::printf("\n");
   }
-  std::printf("  last beat transferred at edge %" PRIu64 ", T %" PRIu64 " clocks\n",
-              last_stream_beat_, clocks);
   check_recovered(clocks);
   for (int index = 0; index < 2000 && !timed_out_; index++) tick();
   model_.advance();
