@@ -66,7 +66,11 @@ Models
    * - AXI4 memory (``dv/common/axi_mem.h``, ``dv/top/mask_port.h``)
      - per-burst latency, random ready and valid deassertion, SLVERR and
        DECERR injection and manager-side protocol checks, with 64-byte beats
-       on the model port and 16-byte beats on the mask port
+       on the model port and 16-byte beats on the mask port. A model write
+       burst answered with an error can leave the complement of its data
+       (``mem: wr_err_data=invert``), and the harness then checks after the
+       response that every record of the burst holds it and differs from
+       the block model's image
 
 Testbenches
 -----------
@@ -307,6 +311,18 @@ Case keys
        frame exceed those at frame 1 by more than this. A read latency two
        clocks above the minimum blanking's limit fails it at 64x32 within
        100 frames (``test-top``)
+   * - ``max_delay_growth``
+     - fails when the clocks from a start of frame at the frame controller's
+       input to the frame's first output beat exceed those of frame 0 by
+       more than this in a later frame. It needs frames sent whole and no
+       reset
+   * - ``idle_done: 1``
+     - the case ends with the input idle after a start of frame that is the
+       last beat of its stream. T clocks after the last beat transferred on
+       either stream, DONE_COUNT must equal the frames that have ended and
+       neither AXI manager may have a transaction open, as after the idle
+       time of a tail. The run then ends without waiting for the block to
+       drain, and fails unless that start of frame still waits in the merge
    * - ``output_check``
      - the checks of `Output checks`_
    * - ``mask_fg``
@@ -456,6 +472,18 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
        top-level checker asserts that at every FRAME_DONE each write error
        of every frame that the writeback has closed has reached the register
        file
+   * - ``top_write_error_cut_64x32``, ``top_write_error_cut_66x32``
+     - SLVERR on the last write burst of a cut frame, which leaves the
+       complement of its data. The frame is cut 20 pixels into line 17 inside
+       that burst, or at 66 pixels (33 records a line) 32 pixels into line
+       16 at the burst's end, so that the cut marker follows the burst
+       alone. The next frame must initialize every pair of the cut line
+   * - ``top_done_idle_start_off``, ``top_done_idle_start_off_bypass``,
+       ``top_done_idle_start_on``, ``top_done_idle_start_on_bypass``
+     - ``idle_done`` after a frame that stops without ``tlast`` after an odd
+       or even number of beats and a start of frame as the stream's last
+       beat, on the long stream with HDR off and on the short stream with
+       HDR on, in model and bypass frames of 72x37 to 116x38
    * - ``top_seq_alias_128``, ``top_seq_alias_255``, ``top_seq_alias_511``
      - a bypass run of 128, 255 or 511 frames, then a cut model frame with
        writes answered 600 to 800 clocks late, which the next model frame
@@ -522,6 +550,13 @@ and square, and ``top_denoise_*`` by scene, color, square and strength.
      - each entry of the blanking table (Post-engine chain, Denoise blender,
        Drain and blanking) with no horizontal blanking. No overflow, input
        within one line
+   * - ``top_mask_b1000_64x32_3x3``, ``top_mask_b1000_64x32_5x5``,
+       ``top_mask_b1000_64x2160_3x3``, ``top_mask_b1000_64x2160_5x5``
+     - every mask response exactly 1,000 clocks after its burst's last W
+       beat, at the table's vertical blanking for 64 pixels, in 40 frames of
+       64x32 and two of 64x2160, with model reads and write responses at 100
+       clocks. No overflow, and ``max_delay_growth`` of one line (64 clocks,
+       the beats that ``max_backlog_growth`` allows)
    * - ``top_blank_min_64x32``, ``top_blank_min_3840x32``,
        ``stress_blank_min_3840x32``, ``stress_blank_min_3840x32_vblank``,
        ``stress_blank_min_64x32_vblank``
@@ -727,6 +762,12 @@ is sent once every start of frame of the last long frame and of its short
 frame has left the merge and FRAME_START has been seen for every start of
 frame that the frame controller received. A pixel that waits for its partner
 after both streams have stopped does not keep the run from draining.
+
+A start of frame that waits in the merge model for its partner after its
+stream has stopped cuts the open frame and starts none (Video streams and
+frames, Lines and frames). With ``idle_done`` the block model takes such a
+cut D + 2 clocks after the beat was transferred, once every earlier beat
+has left the merge model.
 
 Frame done
 ~~~~~~~~~~
