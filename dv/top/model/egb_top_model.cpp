@@ -135,6 +135,15 @@ bool TopModel::writes_pending() const {
 bool TopModel::step_controller() {
   if (beats_.empty()) return false;
   InBeat beat = beats_.front();
+  if (beat.held_start) {
+    beats_.pop_front();
+    if (open_) {
+      events[kEvCutFrame]++;
+      end_frame(true);
+      phase_ = Phase::kIdle;
+    }
+    return true;
+  }
   if (beat.user) {
     if (commits_.empty()) return false;
     beats_.pop_front();
@@ -295,6 +304,7 @@ void TopModel::end_frame(bool cut) {
   }
   if (input_video) frame.video_done = true;
   if (!frame.bypass) zone_carry_ = frame.zone_pending & ~frame.zone_passed;
+  mark_cut_line(frame);
 }
 
 // engine, writeback and memory
@@ -547,7 +557,17 @@ void TopModel::response(const std::vector<uint64_t>& addrs, uint32_t resp) {
         map_[written.line] = 0;
       }
     }
+    if (resp != kRespOkay) mark_cut_line(frame);
   }
+}
+
+// The line a frame was cut in is reported only when a write of one of its
+// records failed, and then with error. The error can come before or after the
+// cut.
+void TopModel::mark_cut_line(const Frame& frame) {
+  if (frame.bypass || !frame.cut) return;
+  if (frame.cut_line >= frame.line_error.size()) return;
+  if (frame.line_error[frame.cut_line]) map_[frame.cut_line] = 1;
 }
 
 bool TopModel::step_memory() {
