@@ -209,6 +209,7 @@ module egb_writeback
   logic                                   walker_idle;
   logic                                   walker_step;
   logic                                   resp_lines_more;
+  logic                                   cut_report;
   logic                                   walker_close;
 
   // fixed attributes
@@ -523,7 +524,10 @@ module egb_writeback
   assign resp_pending_err = !resp_new_frame && pending_err_q;
   assign resp_lines_more = !bq_head.marker && (bq_head.lines > resp_target);
   assign walker_step = (reported_q != target_q);
-  assign walker_close = close_pending_q && !walker_step && !resp_take;
+  // The walker reports the cut line with error in one more step before it closes, because a
+  // failed write of that line is still held in pending_err_q and no later burst completes the line.
+  assign cut_report = close_pending_q && !walker_step && pending_err_q;
+  assign walker_close = close_pending_q && !walker_step && !pending_err_q && !resp_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,6 +561,13 @@ module egb_writeback
         end else if (resp_new_frame) begin
           pending_err_q <= 1'b0;
         end
+      end
+
+      if (cut_report) begin
+        target_q      <= target_q + 1'b1;
+        err_first_q   <= 1'b1;
+        err_rest_q    <= 1'b1;
+        pending_err_q <= 1'b0;
       end
 
       // a response is taken only while the walker is idle

@@ -323,6 +323,43 @@ module egb_writeback_chk
   assign acked_recs = ((acked_beats_q * 2) > ref_recs_q[fence_slot]) ? ref_recs_q[fence_slot] :
       (acked_beats_q * 2);
 
+  // failed writes of the line that holds the last acknowledged record
+  int unsigned b_id;
+  logic [SLOT_W-1:0] b_slot;
+  logic b_same;
+  int unsigned b_old_beats;
+  int unsigned b_new_recs;
+  int unsigned b_last_line;
+  logic tail_err_q;
+
+  assign b_id = burst_id_q[b_ptr_q%QUEUE];
+  assign b_slot = SLOT_W'(b_id);
+  assign b_same = fence_valid_q && (b_id == fence_id_q);
+  assign b_old_beats = b_same ? acked_beats_q : 0;
+
+  always_comb begin
+    b_new_recs = (b_old_beats + int'(burst_len_q[b_ptr_q%QUEUE]) + 1) * 2;
+    if (b_new_recs > ref_recs_q[b_slot]) begin
+      b_new_recs = ref_recs_q[b_slot];
+    end
+    b_last_line = (ref_pairs_q[b_slot] == 0) ? 0 : (b_new_recs - 1) / ref_pairs_q[b_slot];
+  end
+
+  // the line in which the fence frame was cut, once every write of the frame is acknowledged
+  int unsigned cut_line;
+  logic cut_failed;
+
+  always_comb begin
+    cut_line = 0;
+    cut_failed = 1'b0;
+    if (fence_valid_q && (ref_pairs_q[fence_slot] != 0)) begin
+      cut_line = ref_recs_q[fence_slot] / ref_pairs_q[fence_slot];
+      cut_failed = tail_err_q && ref_ended_q[fence_slot] &&
+          (acked_beats_q == ((ref_recs_q[fence_slot] + 1) >> 1)) &&
+          ((ref_recs_q[fence_slot] % ref_pairs_q[fence_slot]) != 0);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_valid_q <= 1'b0;
@@ -330,8 +367,11 @@ module egb_writeback_chk
       acked_beats_q <= 0;
       report_next_q <= 0;
       report_id_q <= 0;
+      tail_err_q <= 1'b0;
     end else begin
       if (b_fire) begin
+        tail_err_q <= m_axi_model_bresp[1] || (b_same && tail_err_q &&
+            (b_old_beats * 2 > b_last_line * ref_pairs_q[b_slot]));
         fence_valid_q <= 1'b1;
         fence_id_q <= burst_id_q[b_ptr_q%QUEUE];
         acked_beats_q <= ((fence_valid_q && (burst_id_q[b_ptr_q%QUEUE] == fence_id_q)) ?
@@ -390,8 +430,10 @@ module egb_writeback_chk
       fence_valid_q |-> wb_fetch_fence.seq == ref_seq_q[fence_slot])
   else $error("fence shows a frame other than that of the last response");
 
+  // a cut line with a failed write counts once every write of its frame is acknowledged
   assert property (@(posedge clk) disable iff (!rst_n)
-      fence_valid_q |-> int'(wb_fetch_fence.lines_done) * ref_pairs_q[fence_slot] <= acked_recs)
+      fence_valid_q |-> (int'(wb_fetch_fence.lines_done) * ref_pairs_q[fence_slot] <= acked_recs) ||
+      (cut_failed && (int'(wb_fetch_fence.lines_done) == cut_line + 1)))
   else $error("fence counts a line not wholly acknowledged");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -459,8 +501,13 @@ module egb_writeback_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_fc_line_valid |-> fence_valid_q && (wb_fc_line.seq == ref_seq_q[fence_slot]) &&
-      ((int'(wb_fc_line.line) + 1) * ref_pairs_q[fence_slot] <= acked_recs))
+      (((int'(wb_fc_line.line) + 1) * ref_pairs_q[fence_slot] <= acked_recs) ||
+      (cut_failed && (int'(wb_fc_line.line) == cut_line) && wb_fc_line.error)))
   else $error("line reported before its records were acknowledged");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_fc_closed && cut_failed |-> int'(wb_fetch_fence.lines_done) == cut_line + 1)
+  else $error("cut line with a failed write not reported by the closure");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_fc_line_valid |-> int'(wb_fc_line.line) == ((report_id_q == fence_id_q) ? report_next_q : 0))
@@ -473,7 +520,7 @@ module egb_writeback_chk
 
   // fields not checked here
   logic unused_fields;
-  assign unused_fields = ^{wb_fc_line.error, eng_wb_rec, fence_last_q.open, m_axi_model_bresp[0]};
+  assign unused_fields = ^{eng_wb_rec, fence_last_q.open, m_axi_model_bresp[0]};
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
