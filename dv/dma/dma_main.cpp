@@ -93,6 +93,7 @@ struct Frame {
   long acked = 0;
   bool end_sent = false;
   bool closed_seen = false;
+  bool reset_cut = false;
   std::vector<int8_t> read_error;  // -1 not read yet
   std::vector<WriteState> write_state;
   std::vector<uint64_t> ack_cycle;
@@ -104,6 +105,25 @@ struct Frame {
   uint64_t last_pop_cycle = 0;
 
   long write_total() const { return cut ? spec.cut_after : records; }
+  long whole_lines() const {
+    if (!cut) return spec.height;
+    return (half_pair_end ? write_total() - 1 : write_total()) / per_line;
+  }
+  // the line in which a cut frame was cut, if the frame wrote records of it
+  long cut_line() const {
+    long line = whole_lines();
+    return cut && line * per_line < write_total() ? line : -1;
+  }
+  // a failed burst with records of the cut line reports that line with error
+  bool cut_line_failed() const {
+    long line = cut_line();
+    if (line < 0) return false;
+    for (long k = line * per_line; k < write_total(); k++) {
+      if (write_state[k] == WriteState::error) return true;
+    }
+    return false;
+  }
+  long lines_expected() const { return whole_lines() + (!reset_cut && cut_line_failed() ? 1 : 0); }
   uint64_t address(long k) const { return spec.base + uint64_t(k) * REC_BYTES; }
   bool holds(uint64_t a) const { return a >= spec.base && a < address(records); }
 };
@@ -672,12 +692,21 @@ void Bench::sample() {
       if (in_range) {
         bool all = true;
         bool error = false;
-        for (long k = line * fr.per_line; k < (line + 1) * fr.per_line; k++) {
+        bool cut_line = fr.end_sent && line == fr.cut_line();
+        long end = cut_line ? fr.write_total() : (line + 1) * fr.per_line;
+        for (long k = line * fr.per_line; k < end; k++) {
           all = all && (fr.write_state[k] == WriteState::okay || fr.write_state[k] == WriteState::error);
           error = error || fr.write_state[k] == WriteState::error;
         }
         std::snprintf(text, sizeof text, "frame %d line %d reported done before every record has its B", f, line);
         check(all, text);
+        if (cut_line) {
+          std::snprintf(text, sizeof text, "frame %d reported its cut line %d without a failed write", f, line);
+          check(error, text);
+          std::snprintf(text, sizeof text, "frame %d reported its cut line %d before its last B or after closure", f,
+                        line);
+          check(fr.acked == fr.sent && !fr.closed_seen, text);
+        }
         std::snprintf(text, sizeof text, "frame %d line %d error flag %d, expected %d", f, line,
                       int(top_->line_error), int(error));
         check(bool(top_->line_error) == error, text);
@@ -708,6 +737,9 @@ void Bench::sample() {
       std::snprintf(text, sizeof text, "frame %d closed with %ld of %ld records sent, %ld acknowledged, end %d", f,
                     fr.sent, fr.write_total(), fr.acked, int(fr.end_sent));
       check(fr.end_sent && fr.acked == fr.sent, text);
+      std::snprintf(text, sizeof text, "frame %d closed after %ld line reports, expected %ld", f, fr.lines_reported,
+                    fr.lines_expected());
+      check(fr.lines_reported == fr.lines_expected(), text);
       fr.closed_seen = true;
     }
     // every error of the frame has its pulse by the closure
@@ -743,7 +775,10 @@ long Bench::acked_lines(const Frame& fr) const {
   long lines = 0;
   while (lines < fr.spec.height) {
     for (long k = lines * fr.per_line; k < (lines + 1) * fr.per_line; k++) {
-      if (fr.write_state[k] != WriteState::okay && fr.write_state[k] != WriteState::error) return lines;
+      if (fr.write_state[k] != WriteState::okay && fr.write_state[k] != WriteState::error) {
+        // a cut line reported with error counts once the frame has no write outstanding
+        return lines + (closed(fr) && lines == fr.cut_line() && fr.cut_line_failed() ? 1 : 0);
+      }
     }
     lines++;
   }
@@ -841,6 +876,7 @@ void Bench::do_reset(int cycles) {
     frames_[i].closed_seen = true;
     frames_[i].spec.cut_after = frames_[i].sent;
     frames_[i].cut = true;
+    frames_[i].reset_cut = true;
     frames_[i].acked = frames_[i].sent;
   }
   epoch_first_ = int(frames_.size());
@@ -876,12 +912,10 @@ void Bench::final_checks() {
     check(fr.popped == total && fr.write_next == total && fr.acked == total &&
               (fr.cut ? fr.read_next >= total : fr.read_next == fr.records),
           text);
-    // a cut frame reports no line it was cut in
-    long whole_lines = fr.spec.height;
-    if (fr.cut) whole_lines = (fr.half_pair_end ? total - 1 : total) / fr.per_line;
+    // a cut frame reports the line it was cut in only when a write of that line failed
     std::snprintf(text, sizeof text, "frame %zu: %ld lines reported done, expected %ld", i, fr.lines_reported,
-                  whole_lines);
-    check(fr.lines_reported == whole_lines, text);
+                  fr.lines_expected());
+    check(fr.lines_reported == fr.lines_expected(), text);
     check(fr.closed_seen, "frame never closed");
   }
   std::snprintf(text, sizeof text, "credits at the end %d, expected %d", credits_, credits_max_);
@@ -1140,6 +1174,47 @@ std::vector<CaseSpec> function_cases() {
   c.frames.push_back(FrameSpec{64, 8, BASE_A, 256});
   append(c.frames, repeat(2, 64, 8, BASE_A));
   c.mem = memory(27, 10, 100, 10, 100, 0.1);
+  v.push_back(c);
+
+  // a failed burst with records of the line a frame was cut in reports that line with error
+  c = CaseSpec();
+  c.name = "cut_line_error_last";
+  c.frames = repeat(2, 64, 32, BASE_A);
+  c.frames.push_back(FrameSpec{64, 32, BASE_A, 17 * 32 + 5});
+  append(c.frames, repeat(1, 64, 32, BASE_A));
+  c.mem = memory(37, 10, 100, 10, 100, 0.1);
+  c.mem.rules.push_back(axi_mem::ErrorRule{
+      true, 2 * bursts_for(BASE_A, 1024) + bursts_for(BASE_A, 17 * 32 + 5) - 1, 0, 0, axi_mem::RESP_SLVERR});
+  v.push_back(c);
+
+  // the cut ends the frame at the end of a 16-beat burst, so a marker follows the failed burst
+  c = CaseSpec();
+  c.name = "cut_line_error_marker";
+  c.frames = repeat(2, 66, 32, BASE_A);
+  c.frames.push_back(FrameSpec{66, 32, BASE_A, 16 * 33 + 16});
+  append(c.frames, repeat(1, 66, 32, BASE_A));
+  c.mem = memory(38, 10, 100, 10, 100, 0.1);
+  c.mem.rules.push_back(axi_mem::ErrorRule{
+      true, 2 * bursts_for(BASE_A, 1056) + bursts_for(BASE_A, 16 * 33 + 16) - 1, 0, 0, axi_mem::RESP_DECERR});
+  v.push_back(c);
+
+  // the burst that ends line 15 and begins the cut line fails, the frame's last burst succeeds
+  c = CaseSpec();
+  c.name = "cut_line_error_earlier";
+  c.frames = repeat(2, 66, 32, BASE_A);
+  c.frames.push_back(FrameSpec{66, 32, BASE_A, 16 * 33 + 22});
+  append(c.frames, repeat(1, 66, 32, BASE_A));
+  c.mem = memory(39, 10, 100, 10, 100, 0.1);
+  c.mem.rules.push_back(axi_mem::ErrorRule{
+      true, 2 * bursts_for(BASE_A, 1056) + bursts_for(BASE_A, 16 * 33 + 22) - 2, 0, 0, axi_mem::RESP_SLVERR});
+  v.push_back(c);
+
+  // a complete frame that ends on a half beat reports no line past its last when its last burst fails
+  c = CaseSpec();
+  c.name = "frame_end_error_odd";
+  c.frames = repeat(3, 70, 33, BASE_B);
+  c.mem = memory(40, 10, 100, 10, 100, 0.1);
+  c.mem.rules.push_back(axi_mem::ErrorRule{true, bursts_for(BASE_B, 35 * 33) - 1, 0, 0, axi_mem::RESP_SLVERR});
   v.push_back(c);
 
   // a bypass run leaves the fence on the frame before it, with a sequence number
