@@ -142,15 +142,119 @@
           (u_read.u_dma.u_writeback.fence_closed_q && !u_read.u_dma.u_writeback.close_pending_q &&
           (u_read.u_dma.u_writeback.reported_q == '0) && (u_read.u_dma.u_writeback.target_q == '0) &&
           (u_read.u_dma.u_writeback.fence_seq_q == '0) && !moved_q));
+      // the walker passes the issued records by one line only for a cut line it reported at closure
       glue_fence_frame : assert (!u_read.u_dma.u_writeback.fence_valid_q ||
           ((u_read.u_dma.u_writeback.fence_tag_q == !wb_fence_id[0]) && (!fence_in_ring ||
           ((u_read.u_dma.u_writeback.fence_seq_q == seq_of(wb_fence_id)) &&
           (line_recs(wb_fence_id, u_read.u_dma.u_writeback.target_q) <= total_of(wb_fence_id)) &&
-          (line_recs(wb_fence_id, u_read.u_dma.u_writeback.target_q) <=
-          REC_CNT_W'({issued_of(wb_fence_id), 1'b0}))))));
+          ((line_recs(wb_fence_id, u_read.u_dma.u_writeback.target_q) <=
+          REC_CNT_W'({issued_of(wb_fence_id), 1'b0})) ||
+          ((u_read.u_dma.u_writeback.close_pending_q || u_read.u_dma.u_writeback.fence_closed_q) &&
+          !u_read.u_dma.u_writeback.pending_err_q && (u_read.u_dma.u_writeback.target_q != '0) &&
+          (line_recs(wb_fence_id, u_read.u_dma.u_writeback.target_q - 1'b1) <=
+          REC_CNT_W'({issued_of(wb_fence_id), 1'b0}))))))));
+      // the held error belongs to a line that the fence frame has
+      glue_pending_err : assert (!u_read.u_dma.u_writeback.pending_err_q ||
+          (u_read.u_dma.u_writeback.fence_valid_q && !u_read.u_dma.u_writeback.fence_closed_q &&
+          (!fence_in_ring || (line_recs(wb_fence_id, u_read.u_dma.u_writeback.target_q) <
+          total_of(wb_fence_id)))));
       glue_fence_sent : assert (u_read.u_dma.u_writeback.fence_closed_q ||
           ((u_read.u_dma.close_id_q != u_read.u_dma.start_id_q) &&
           ((u_read.u_dma.close_id_q != u_read.u_dma.send_id_q) || (u_read.u_dma.send_count_q != '0))));
+    end
+  end
+
+  // frame totals of whole lines, from the fence frame to the last frame started
+  function automatic logic whole_lines(logic [ID_W-1:0] id);
+    logic whole;
+    whole = 1'b0;
+    for (int lines = 1; lines <= MAX_LINES; lines++) begin
+      whole = whole || (total_of(id) == line_recs(id, COORD_W'(lines)));
+    end
+    return whole;
+  endfunction
+
+  logic whole_ok;
+
+  always_comb begin
+    whole_ok = !u_read.u_dma.u_writeback.fence_valid_q || !fence_in_ring || whole_lines(wb_fence_id);
+    for (int age = 1; age <= FRAMES; age++) begin
+      if (ID_W'(age) <= ID_W'(u_read.u_dma.start_id_q - u_read.u_dma.close_id_q)) begin
+        whole_ok = whole_ok && whole_lines(u_read.u_dma.start_id_q - ID_W'(age));
+      end
+    end
+  end
+
+  // Items of one frame complete lines in order, from the walker's target on. An item that ends
+  // on a line end completes a line more than the item before, and one that ends inside a line
+  // ends inside the frame.
+  function automatic logic lines_step(logic [ID_W-1:0] id, logic [COORD_W-1:0] floor,
+                                      logic [COORD_W-1:0] lines, logic tail);
+    return (lines >= floor) && (tail || (lines > floor)) &&
+        (!tail || (line_recs(id, lines) < total_of(id)));
+  endfunction
+
+  logic lines_ok;
+
+  always_comb begin
+    logic [ID_W-1:0] cur_id;
+    logic [COORD_W-1:0] floor;
+    lines_ok = 1'b1;
+    cur_id = wb_fence_id;
+    floor = u_read.u_dma.u_writeback.target_q;
+    for (int place = 0; place < GLUE_BQ_DEPTH; place++) begin
+      if (u_read.u_dma.bq_live[place] && !u_read.u_dma.bq_entry[place].marker) begin
+        if (bq_id[place] != cur_id) begin
+          floor = '0;
+        end
+        lines_ok = lines_ok && lines_step(bq_id[place], floor, u_read.u_dma.bq_entry[place].lines,
+            u_read.u_dma.bq_entry[place].tail);
+        cur_id = bq_id[place];
+        floor = u_read.u_dma.bq_entry[place].lines;
+      end
+    end
+    for (int place = 0; place < GLUE_AWQ_DEPTH; place++) begin
+      if (u_read.u_dma.awq_live[place] && !u_read.u_dma.awq_entry[place].marker) begin
+        if (u_read.u_dma.awq_id[place] != cur_id) begin
+          floor = '0;
+        end
+        lines_ok = lines_ok && lines_step(u_read.u_dma.awq_id[place], floor,
+            u_read.u_dma.awq_entry[place].lines, u_read.u_dma.awq_entry[place].tail);
+        cur_id = u_read.u_dma.awq_id[place];
+        floor = u_read.u_dma.awq_entry[place].lines;
+      end
+    end
+    if (u_read.u_dma.u_writeback.build_open_q) begin
+      if (glue_build_id != cur_id) begin
+        floor = '0;
+      end
+      lines_ok = lines_ok && lines_step(glue_build_id, floor, u_read.u_dma.u_writeback.build_lines_q,
+          u_read.u_dma.u_writeback.build_tail_q);
+      cur_id = glue_build_id;
+      floor = u_read.u_dma.u_writeback.build_lines_q;
+    end
+    if (u_read.u_dma.u_writeback.beat_valid_q) begin
+      if (glue_build_id != cur_id) begin
+        floor = '0;
+      end
+      lines_ok = lines_ok && lines_step(glue_build_id, floor, u_read.u_dma.u_writeback.beat_lines_q,
+          u_read.u_dma.u_writeback.beat_tail_q);
+      cur_id = glue_build_id;
+      floor = u_read.u_dma.u_writeback.beat_lines_q;
+    end
+    if (u_read.u_dma.u_writeback.half_valid_q) begin
+      if (u_read.u_dma.send_id_q != cur_id) begin
+        floor = '0;
+      end
+      lines_ok = lines_ok && lines_step(u_read.u_dma.send_id_q, floor,
+          u_read.u_dma.u_writeback.half_lines_q, !u_read.u_dma.u_writeback.half_eol_q);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      glue_whole_lines : assert (whole_ok);
+      glue_lines_order : assert (lines_ok);
     end
   end
 

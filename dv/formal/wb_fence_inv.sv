@@ -121,8 +121,18 @@
       inv_watch_fence : assert (!watch_q || (watch_ahead != '0) ||
           ((u_writeback.target_q <= watch_line_q) && !u_writeback.fence_closed_q &&
           !u_writeback.close_pending_q));
+      // the held error belongs to a line that the fence frame has
+      inv_pending_err : assert (!u_writeback.pending_err_q || (u_writeback.fence_valid_q &&
+          (u_writeback.target_q < lines_of_q[gid_fence_q])));
     end
   end
+
+  // Items of one frame complete lines in order. An item that ends on a line end completes a
+  // line more than the item before, and an item that ends inside a line ends inside the frame.
+  function automatic logic lines_step(logic [COORD_W-1:0] floor, logic [COORD_W-1:0] lines,
+                                      logic tail, logic [COORD_W-1:0] height);
+    return (lines >= floor) && (tail || (lines > floor)) && (!tail || (lines < height));
+  endfunction
 
   // every item on its way to the fence, oldest first: the response queue, the burst queue,
   // the burst builder, the beat stage and the half beat
@@ -138,6 +148,8 @@
   logic cur_end;
   logic [STEP_W-1:0] steps;
   logic ahead;
+  logic [COORD_W-1:0] floor;
+  logic lines_ok;
 
   always_comb begin
     chain_bq = 1'b1;
@@ -152,6 +164,8 @@
     cur_end = u_writeback.fence_closed_q || u_writeback.close_pending_q;
     steps = '0;
     ahead = watch_q;
+    floor = u_writeback.target_q;
+    lines_ok = 1'b1;
 
     for (int place = 0; place < BQ_DEPTH; place++) begin
       if (bq_live[place]) begin
@@ -163,6 +177,14 @@
             (!in_frame_q || (bq_gid[place] != gid_in_q) || (!bq_entry[place].frame_end &&
             (bq_entry[place].lines <= y_q)));
         steps = steps + STEP_W'(cur_end);
+        if (cur_end) begin
+          floor = '0;
+        end
+        if (!bq_entry[place].marker) begin
+          lines_ok = lines_ok && lines_step(floor, bq_entry[place].lines, bq_entry[place].tail,
+              lines_of_q[bq_gid[place]]);
+          floor = bq_entry[place].lines;
+        end
         if (watch_q && (watch_place_q == PLACE_BQ) && (watch_pos_q == (BQ_PTR_W + 1)'(place))) begin
           watch_found = (bq_gid[place] == watch_gid_q) && !bq_entry[place].marker;
           ahead = 1'b0;
@@ -185,6 +207,14 @@
             (!in_frame_q || (awq_gid[place] != gid_in_q) || (!awq_entry[place].frame_end &&
             (awq_entry[place].lines <= y_q)));
         steps = steps + STEP_W'(cur_end);
+        if (cur_end) begin
+          floor = '0;
+        end
+        if (!awq_entry[place].marker) begin
+          lines_ok = lines_ok && lines_step(floor, awq_entry[place].lines, awq_entry[place].tail,
+              lines_of_q[awq_gid[place]]);
+          floor = awq_entry[place].lines;
+        end
         if (watch_q && (watch_place_q == PLACE_AWQ) && (watch_pos_q == (BQ_PTR_W + 1)'(place)))
             begin
           watch_found = (awq_gid[place] == watch_gid_q) && !awq_entry[place].marker;
@@ -203,6 +233,12 @@
           (u_writeback.build_lines_q <= lines_of_q[gid_build_q]) &&
           (!in_frame_q || (gid_build_q != gid_in_q) || (u_writeback.build_lines_q <= y_q));
       steps = steps + STEP_W'(cur_end);
+      if (cur_end) begin
+        floor = '0;
+      end
+      lines_ok = lines_ok && lines_step(floor, u_writeback.build_lines_q, u_writeback.build_tail_q,
+          lines_of_q[gid_build_q]);
+      floor = u_writeback.build_lines_q;
       if (watch_q && (watch_place_q == PLACE_BUILD)) begin
         watch_found = (gid_build_q == watch_gid_q);
         ahead = 1'b0;
@@ -222,6 +258,14 @@
           (!in_frame_q || (gid_beat_q != gid_in_q) || (u_writeback.beat_valid_q &&
           !u_writeback.beat_end_q && (u_writeback.beat_lines_q <= y_q)));
       steps = steps + STEP_W'(cur_end);
+      if (cur_end) begin
+        floor = '0;
+      end
+      if (u_writeback.beat_valid_q) begin
+        lines_ok = lines_ok && lines_step(floor, u_writeback.beat_lines_q, u_writeback.beat_tail_q,
+            lines_of_q[gid_beat_q]);
+        floor = u_writeback.beat_lines_q;
+      end
       if (watch_q && (watch_place_q == PLACE_BEAT)) begin
         watch_found = (gid_beat_q == watch_gid_q) && u_writeback.beat_valid_q;
         ahead = 1'b0;
@@ -237,6 +281,12 @@
       chain_half = chain_half && (gid_in_q == (cur_gid + GID_W'(cur_end))) &&
           (u_writeback.half_lines_q <= y_q);
       steps = steps + STEP_W'(cur_end);
+      if (cur_end) begin
+        floor = '0;
+      end
+      lines_ok = lines_ok && lines_step(floor, u_writeback.half_lines_q, !u_writeback.half_eol_q,
+          lines_of_q[gid_in_q]);
+      floor = u_writeback.half_lines_q;
       if (watch_q && (watch_place_q == PLACE_HALF)) begin
         watch_found = (gid_in_q == watch_gid_q);
         ahead = 1'b0;
@@ -259,6 +309,7 @@
       inv_chain : assert ((steps == STEP_W'(GID_W'(gid_in_q - gid_fence_q))) &&
           (steps <= STEP_W'(OPEN_MAX)));
       inv_watch_found : assert (!watch_q || watch_found);
+      inv_lines_order : assert (lines_ok);
       inv_watch_ahead : assert (!watch_q || ahead_ok);
       inv_watch_line : assert (!watch_q || !in_frame_q || (watch_gid_q != gid_in_q) ||
           (watch_line_q <= y_q));

@@ -35,9 +35,9 @@ prove_small: read_slang -D WRITEBACK_INV -D WRITEBACK_AW_INV egb_pkg.sv egb_fifo
 prep -flatten -top writeback_fv
 # the fence and report properties have no helpers and stay bounded
 prove: chformal -assert -remove writeback_fv/write_in_order writeback_fv/write_split writeback_fv/write_only_received writeback_fv/write_no_4k_cross writeback_fv/write_strobe
-prove: chformal -assert -remove writeback_fv/fence_reset writeback_fv/fence_frame writeback_fv/fence_lines_acked writeback_fv/fence_closed_acked writeback_fv/report_acked writeback_fv/report_in_order
-prove_small: chformal -assert -remove writeback_fv/fence_reset writeback_fv/fence_frame writeback_fv/fence_lines_acked writeback_fv/fence_closed_acked writeback_fv/report_acked writeback_fv/report_in_order
-prove_full: chformal -assert -remove writeback_fv/fence_reset writeback_fv/fence_frame writeback_fv/fence_lines_acked writeback_fv/fence_closed_acked writeback_fv/report_acked writeback_fv/report_in_order
+prove: chformal -assert -remove writeback_fv/fence_reset writeback_fv/fence_frame writeback_fv/fence_lines_acked writeback_fv/fence_closed_acked writeback_fv/report_acked writeback_fv/report_cut_line writeback_fv/report_in_order
+prove_small: chformal -assert -remove writeback_fv/fence_reset writeback_fv/fence_frame writeback_fv/fence_lines_acked writeback_fv/fence_closed_acked writeback_fv/report_acked writeback_fv/report_cut_line writeback_fv/report_in_order
+prove_full: chformal -assert -remove writeback_fv/fence_reset writeback_fv/fence_frame writeback_fv/fence_lines_acked writeback_fv/fence_closed_acked writeback_fv/report_acked writeback_fv/report_cut_line writeback_fv/report_in_order
 memory_map
 opt -fast
 # the record data reaches no property of the proofs, so its bits are cut out of the muxes and

@@ -113,6 +113,14 @@ module writeback_fv
   logic [REC_CNT_W-1:0] report_recs;
   logic [COORD_W-1:0] report_next_q;
   logic [ID_W-1:0] report_id_q;
+  logic [ID_W-1:0] b_id;
+  logic b_same;
+  logic [REC_CNT_W-1:0] b_old_beats;
+  logic [REC_CNT_W-1:0] b_new_recs;
+  logic [REC_CNT_W-1:0] b_line_start;
+  logic tail_err_q;
+  logic [REC_CNT_W-1:0] last_line_start;
+  logic cut_failed;
   logic unused;
 
   always_ff @(posedge clk) begin
@@ -372,6 +380,45 @@ module writeback_fv
     end
   end
 
+  // records before the line that holds the record below a count, without a division
+  function automatic logic [REC_CNT_W-1:0] line_start(logic [REC_CNT_W-1:0] recs,
+                                                       logic [COORD_W-1:0] pairs);
+    line_start = '0;
+    for (int line = 1; line < MAX_LINES; line++) begin
+      if (recs > REC_CNT_W'(pairs) * REC_CNT_W'(line)) begin
+        line_start = REC_CNT_W'(pairs) * REC_CNT_W'(line);
+      end
+    end
+  endfunction
+
+  // failed writes of the line that holds the last acknowledged record
+  assign b_id = burst_id_q[b_ptr_q];
+  assign b_same = fence_valid_q && (b_id == fence_id_q);
+  assign b_old_beats = b_same ? acked_beats_q : '0;
+
+  always_comb begin
+    b_new_recs = (b_old_beats + REC_CNT_W'(burst_len_q[b_ptr_q]) + 1'b1) << 1;
+    if (b_new_recs > frame_recs_q[b_id[1:0]]) begin
+      b_new_recs = frame_recs_q[b_id[1:0]];
+    end
+    b_line_start = line_start(b_new_recs, pairs_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_err_q <= 1'b0;
+    end else if (b_fire) begin
+      tail_err_q <= bresp[1] || (b_same && tail_err_q && ((b_old_beats << 1) > b_line_start));
+    end
+  end
+
+  // the fence frame ended inside a line, one of that line's bursts failed and every write of the
+  // frame is acknowledged
+  assign last_line_start = line_start(frame_recs_q[fence_slot], pairs_q);
+  assign cut_failed = fence_valid_q && tail_err_q && frame_ended_q[fence_slot] &&
+      (acked_beats_q == ((frame_recs_q[fence_slot] + 1'b1) >> 1)) &&
+      (frame_recs_q[fence_slot] < last_line_start + REC_CNT_W'(pairs_q));
+
   always_comb begin
     acked_recs = acked_beats_q << 1;
     if (acked_recs > frame_recs_q[fence_slot]) begin
@@ -417,13 +464,17 @@ module writeback_fv
       fence_reset : assert (fence_valid_q || ((fence.seq == '0) && fence.closed &&
           (fence.lines_done == '0)));
       fence_frame : assert (!fence_valid_q || (fence.seq == frame_seq_q[fence_slot]));
-      fence_lines_acked : assert (!fence_valid_q || (done_lines_recs <= acked_recs));
+      fence_lines_acked : assert (!fence_valid_q || (done_lines_recs <= acked_recs) ||
+          (cut_failed && (done_lines_recs == last_line_start + REC_CNT_W'(pairs_q))));
       fence_closed_acked : assert (!fence_valid_q || !fence.closed ||
           (frame_ended_q[fence_slot] &&
           (acked_beats_q == ((frame_recs_q[fence_slot] + 1'b1) >> 1))));
       fence_open_flag : assert (!fence_valid_q || (fence.open == !fence.closed));
       report_acked : assert (!line_valid || (fence_valid_q &&
-          (line_done.seq == frame_seq_q[fence_slot]) && (report_recs <= acked_recs)));
+          (line_done.seq == frame_seq_q[fence_slot]) && ((report_recs <= acked_recs) ||
+          (cut_failed && (report_recs == last_line_start + REC_CNT_W'(pairs_q)) && line_done.error))));
+      report_cut_line : assert (!closed_pulse || !cut_failed ||
+          (done_lines_recs == last_line_start + REC_CNT_W'(pairs_q)));
       report_in_order : assert (!line_valid ||
           (line_done.line == ((report_id_q == fence_id_q) ? report_next_q : '0)));
       write_attributes : assert ((awid == MODEL_AWID) && (awsize == 3'd6) && (awburst == 2'b01) &&
@@ -439,6 +490,7 @@ module writeback_fv
       cover_page_split : cover (aw_fire && (want_page_beats < aw_total_beats - aw_next_q));
       cover_cut_frame : cover (aw_fire && aw_ends_frame && (frame_recs_q[aw_slot] <
           REC_CNT_W'(pairs_q * lines_q)));
+      cover_cut_report : cover (line_valid && cut_failed && (report_recs > acked_recs));
     end
   end
 
@@ -447,6 +499,6 @@ module writeback_fv
 `endif
 
   // unused outputs
-  assign unused = ^{wdata, closed_pulse, write_error, bresp};
+  assign unused = ^{wdata, write_error, bresp[0]};
 
 endmodule
