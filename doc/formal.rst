@@ -853,28 +853,24 @@ stated by the unit checkers.
    writeback buffer"
    "``burst_queue_room``", "``egb_writeback_chk``: the burst queue check"
 
-Writeback tail flag (M22)
--------------------------
+Writeback response order and burst queue
+----------------------------------------
+
+``make mutant-equiv-m22``, part of ``make mutants``, proves two properties of
+one copy of the writeback by k-induction. The order task proves that the
+response taken after an entry that ends a frame starts a new frame. Its
+helpers state that the queue pointers agree with their counts, that credits
+and reserved queue entries balance, that the framing state matches the
+engine's, and that the response side, the response queue, the burst queue,
+the beat stage and the frame being received follow each other in tag order.
+The queue task proves that no push meets a full burst queue.
 
 The planted fault M22 inverts the tail flag that an even record writes into
 the beat stage. An even record forms a beat only when it carries ``eof``, so
-the flag reaches only bursts that end their frame, and from them only the
-error that such a burst's response holds back for the next response of its
-frame. ``make mutant-equiv-m22``, part of ``make mutants``, proves by
-k-induction that no such response follows, so M22 is equivalent under the
-engine's credit and framing rules.
-
-The order task runs one copy of the writeback and proves that the response
-taken after an entry that ends a frame starts a new frame. Its helpers state
-that the queue pointers agree with their counts, that credits and reserved
-queue entries balance, that the framing state matches the engine's, and that
-the response side, the response queue, the burst queue, the beat stage and
-the frame being received follow each other in tag order. The lockstep task
-assumes this property and proves, at the full data width, that the two copies
-hold equal registers except the beat stage's tail flag, the tail flag of
-entries that end a frame and the error held back after such an entry, and
-that every output is equal. AW and W payloads are compared while their valid
-is high.
+the flag reaches only bursts that end their frame. The walker reads the error
+that such a burst's response holds back when it closes the frame, so M22 is
+not equivalent. ``test-dma`` kills it in ``frame_end_error_odd``, where the
+faulty copy reports a line past the last line of a complete frame.
 
 .. csv-table::
    :header-rows: 1

@@ -950,9 +950,6 @@ must fail.
      - ``mutant-equiv-m19``
      - equivalence of the faulty fetch from the state after one reset cycle,
        with the buffer RAMs as boxes
-   * - M22
-     - ``mutant-equiv-m22``
-     - k-induction (`Formal proofs`, Writeback tail flag)
    * - M27
      - ``mutant-equiv-m27``
      - equivalence at the top level, with the blender, the FIFOs and the

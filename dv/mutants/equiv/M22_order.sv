@@ -67,7 +67,7 @@ module m22_order
     end
   end
 
-  // engine side of the interface, as in the miter
+  // engine side of the interface
 `ifdef NO_EOF_RULE
   assign frame_end = eng_wb_rec.cut;
 `else
@@ -143,7 +143,7 @@ module m22_order
     end
   end
 
-  // the property the lockstep proof assumes
+  // a response after a frame end starts a new frame
   always_comb begin
     if (rst_n) begin
       new_frame_after_end :

@@ -40,7 +40,7 @@ module m22_queue
     end
   end
 
-  // engine side of the interface, as in the miter
+  // engine side of the interface
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       between_q <= 1'b1;
