@@ -425,6 +425,15 @@ fakeram7_128x64 (``make synth``).
 Fence
 -----
 
+The writeback reports lines from its response side. A response whose burst
+completes lines sets the walker's target, and the walker reports one line per
+clock and counts each in ``lines_done``. The error of a burst that ends inside
+a line is held (``pending_err_q``) for the response that completes that line.
+A cut frame has no such response for the line in which it was cut, so an
+error still held at the frame's closure belongs to that line. The walker then
+takes one more step, which reports the line with error and counts it, and
+raises ``wb_fc_closed`` in the next clock.
+
 The fetch applies the rules of Model memory traffic, Line fence to the last
 line of every read burst. It ignores the fence until it has once seen
 ``closed`` low after reset, because the fence's reset value would otherwise

@@ -96,12 +96,15 @@ Unit properties
    "the fence shows the frame of the last B response, counts only lines whose
    every record is acknowledged, and closes only once its frame ended with
    every write acknowledged. Line reports come in order and only for
-   acknowledged lines", "``writeback.bmc``", "error flags of the reports,
-   record data"
+   acknowledged lines. A frame that ended inside a line, with a failed burst
+   among those that hold records of that line, reports the line with error
+   and counts it once every write of the frame is acknowledged, and by its
+   closure", "``writeback.bmc``", "error flags of the other reports, record
+   data"
 
 The writeback's cover task reaches a report of line 1, a frame that closes
-before the next frame's first write, a write burst split at a page and a cut
-frame.
+before the next frame's first write, a write burst split at a page, a cut
+frame and the report of a cut line with error.
 
 The helper assertions of the writeback's proofs are in
 ``dv/formal/writeback_inv.sv``. For the W side they follow the outstanding
@@ -270,10 +273,14 @@ of the intake, beat stage, builder and queues with a frame number of three
 bits. They state that these hold the frames from the fence frame to the
 intake's in order, each ending in exactly one item with ``frame_end``, with
 line counts inside the frame, and that the walker reports no line past its
-target or the height. Items of the watched record's frame ahead of it have no
-frame end and a line count of at most L, so that frame's target never passes L
-while the record waits. The credits, the burst queue room and the queue
-pointers complete the set.
+target or the height. Items of one frame complete lines in order from the
+walker's target. An item that ends on a line end completes one line more than
+the item before it, and one that ends inside a line ends inside its frame.
+Hence an error that the walker holds belongs to a line of the fence frame, and
+the report of a cut line at closure stays within the height. Items of the
+watched record's frame ahead of it have no frame end and a line count of at
+most L, so that frame's target never passes L while the record waits. The
+credits, the burst queue room and the queue pointers complete the set.
 
 Unit results
 ------------
@@ -528,6 +535,8 @@ In the table below, the checker is named on the first row of its group.
    "``fence_open_flag``", "fence open flag not the inverse of closed"
    "``report_acked``", "line reported before its records were acknowledged"
    "``report_in_order``", "line reports out of order"
+   "``report_cut_line``", "cut line with a failed write not reported by the
+   closure"
 
 Fetch and writeback together
 ----------------------------
@@ -665,7 +674,12 @@ frames of the harness, and the harness's count of outstanding writes. Each
 item's line count stays within its frame's height, within the records up to
 the end of its last beat and, once the item has been issued on AW, within the
 beats that its frame has issued. The walker holds its reported line at or
-below its target, and the fence target follows the same bounds. While a beat
+below its target, and the fence target follows the same bounds, except that
+it passes the issued records by one line once the walker has reported a cut
+line at closure. The line counts of each frame's items follow the order of the
+fence harness, every frame total from the fence frame on is a whole number of
+lines, and an error that the walker holds belongs to a line inside the fence
+frame. While a beat
 is owed, no item of the owing frame ahead of the beat's burst ends the frame
 or counts a line past the beat's last record, the burst that carries the beat
 sits in the response queue behind exactly the writes that the harness counts
@@ -889,8 +903,7 @@ faulty copy reports a line past the last line of a complete frame.
 
 Every other input is free, so no rule of the AXI port is needed, and a reset
 may arrive in any cycle. Registers without a reset (record data, queue
-storage and the buffer RAM) power up unknown, with the same values in both
-copies.
+storage and the buffer RAM) power up unknown.
 
 .. csv-table::
    :header-rows: 1
@@ -903,22 +916,11 @@ copies.
    error", "smtbmc yices", "both reached at clock 6"
    "order_control", "the order property without the ``eof`` part of the
    framing rule", "smtbmc yices", "fails as required, at clock 6"
-   "lockstep", "registers equal but for the three places above, outputs
-   equal", "smtbmc bitwuzla, k-induction", "pass (k = 1)"
-   "lockstep_control", "the lockstep on a copy with the fault moved to the odd
-   record's tail flag", "smtbmc bitwuzla", "fails as required, on
-   ``tail_beat`` at clock 3"
    "queue", "no push into the full burst queue", "smtbmc yices,
    k-induction", "pass (k = 1)"
    "queue_control", "the queue bound on a copy whose credits reserve no queue
    entry, 72 cycles", "smtbmc yices", "fails as required, on ``no_overflow``
    at cycle 66"
-
-``make mutant-equiv-m22-bounded``, outside CI, runs a bounded miter of the
-two copies to 11 cycles, with bits 0 and 256 standing for the data path, and
-a control without the ``eof`` part of the framing rule that must fail. The
-control fails on ``line_same`` at step 8. The miter does not finish step 10
-within 60 minutes, so the target does not pass.
 
 Limits
 ------
@@ -927,12 +929,13 @@ The proofs leave the following open.
 
 * The writeback's fence and report properties in its own harness
   (``fence_reset``, ``fence_frame``, ``fence_lines_acked``,
-  ``fence_closed_acked``, ``report_acked`` and ``report_in_order``) are
-  checked by ``writeback.bmc`` for 16 clocks only, which hold no whole frame
-  of its harness, because a 3 by 2 frame shows closed at clock 17 at the
-  earliest, because no unbounded proof of them closes. The same fence rules
-  are proved without a bound at the small model's size by ``wb_fence.lemma``, and in the joint
-  harness's frame numbers by ``model_dma_joint.prove``.
+  ``fence_closed_acked``, ``report_acked``, ``report_cut_line`` and
+  ``report_in_order``) are checked by ``writeback.bmc`` for 16 clocks only,
+  which hold no whole frame of its harness, because a 3 by 2 frame shows
+  closed at clock 17 at the earliest, because no unbounded proof of them
+  closes. The same fence rules are proved without a bound at the small model's
+  size by ``wb_fence.lemma``, and in the joint harness's frame numbers by
+  ``model_dma_joint.prove``.
 * The writeback's AW-side properties are proved at full size only by
   ``writeback.prove_full``, in ``formal-long``, because it takes about 540
   CPU seconds. ``make formal`` proves them at the smallest queues

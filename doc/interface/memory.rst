@@ -124,7 +124,8 @@ when none has.
        closed
    * - ``lines_done``
      - number of lines of the fence frame, counted from line 0, whose every
-       record has its B response
+       record has its B response, and the line in which the frame was cut once
+       it is reported with error
    * - ``closed``
      - the fence frame ended (``eof`` or a cut marker) and none of its writes
        is outstanding
@@ -193,8 +194,8 @@ The writeback takes ``model_base`` and ``seq`` from ``eng_snap`` (by the
 record's parity) at the record with ``sof``. It closes the frame at the record
 with ``eof`` or at a cut marker. The partial beat and partial burst are
 written at once, and ``closed`` follows once the frame has no write
-outstanding. Lines that a cut frame did not finish are never reported, so the
-line map keeps them marked.
+outstanding. Lines that a cut frame did not finish are never reported without
+error, so the line map keeps them marked.
 
 Reset
 ~~~~~

@@ -312,7 +312,8 @@ follows:
 The writeback reports a line of a frame when every record of that line was
 written and every write response of the line has arrived. The error flag is
 set when any of those responses was SLVERR or DECERR. A frame does not report
-the line in which it was cut.
+the line in which it was cut, unless a write burst that holds records of that
+line failed, which reports the line with error.
 
 A pixel of line ``y`` in model frame ``f`` sees the map after every report
 from the frames before ``f`` and after the commit of ``f``. In other words,
