@@ -714,25 +714,29 @@ Synthesis
 
 ``make synth`` synthesizes the whole block at the slow corner (SS) with the
 RVT cells and the fakeram7 macros and reads ``syn/egb.sdc``, where the reset
-is a false path, because it sees the reset net before it is buffered.
+is a false path, because it sees the reset net before it is buffered. That
+file gives the block's ports 700 ps of input and output delay, a minimum
+input delay of 50 ps and a minimum output delay of -50 ps, so that outputs
+hold 50 ps after the clock as in the layout, and the clock uncertainty, port
+drive and port load of the layout (below).
 ``make synth-unit UNIT=...`` synthesizes one unit with the same cells and the
 port budget of the layout (Port budget).
 
-In ``make synth`` the whole block has 383,259 cells, 95,176 registers and 79
+In ``make synth`` the whole block has 383,927 cells, 95,281 registers and 79
 macros (67 fakeram7_256x256, 10 fakeram7_64x256 and two fakeram7_128x64), and
-meets 360 MHz by 13 ps by the layout estimate, on a path within the engine's
-sort stages, into its sort key. The slack of every unit, synthesized as
+meets 360 MHz by 20 ps by the layout estimate, on a path within the HDR
+merge's chroma stages. The slack of every unit, synthesized as
 for its layout, is given in `Unit figures`_. The denoise blender alone
-(``make pnr``, synthesis step) has 45,204 cells, 11,188 registers, 34
+(``make pnr``, synthesis step) has 45,837 cells, 11,188 registers, 34
 fakeram7_256x256 and two fakeram7_128x64, and its latest path runs from a
-valid flag of the mixing stage to the idle flag.
+pending flag of the mixing stage to the idle flag.
 
 Layout
 ------
 
 The block is laid out unit by unit. ``MAX_WIDTH`` shrinks only the line
 buffers of the fetch, the shadow classifier, the morphology and the
-statistics, and the engine alone has 63,661 cells (``make pnr``), so a block
+statistics, and the engine alone has 63,704 cells (``make pnr``), so a block
 of reduced size would stay far above 40,000 cells. The engine, the denoise
 blender and the frame controller are above 40,000 cells and are laid out
 whole.
@@ -757,8 +761,17 @@ synthesis of one unit and proves its netlist equivalent to the RTL.
      - 2,777 ps (360 MHz)
    * - input and output delay
      - the maximum from the port budget below, 700 ps at the ports of the
-       block, and the minimum 50 ps, both after the clock at a register of
+       block, and the minimum 50 ps on inputs and -50 ps on outputs (held
+       50 ps after the clock), all counted from the clock at a register of
        the unit, on every port but the clock
+   * - clock uncertainty
+     - 35 ps for setup, made of 20 ps of period jitter of the clock source
+       and 15 ps of skew between the clock roots of the units, which the port
+       budget takes as balanced, and 15 ps for hold, the same skew, because
+       jitter does not part the launching edge from the one that checks hold
+   * - ports of the block
+     - driven by a BUFx2 cell, and loaded with 5 fF (one buffer input over up
+       to 25 um of wire)
    * - reset
      - timed like data from the synchronizer's last flop (recovery and
        removal)
@@ -839,12 +852,10 @@ units with the same budget.
 The sign-off of ``make pnr`` lists every port path of a unit in ``ports.txt``
 of its reports, from the clock pin of the launching register to an output and
 from an input to the register that it reaches, and gives the extremes with the
-unit's figures. The slowest output on the registered launch takes 338 ps from
-its register's clock (the writeback's ``wb_fc_closed``, a compare of two line
-counts behind their flops), and no launching register is clocked more than
-25 ps after the one that the delays count from. The slowest input into a skid
-buffer reaches its register 277 ps after the port (the shadow classifier's
-input valid).
+unit's figures. The slowest output on the registered launch takes 322 ps from
+its register's clock (the register file's ``regs_hdr_cfg``). The slowest
+input into a skid buffer reaches its register 283 ps after the port (the
+engine's ``fc_eng_valid``).
 
 Most nets leave a flop of their driver, and the readys of the engine's inputs
 and of the mask chain leave the count flops of a skid buffer. The remaining
@@ -884,8 +895,8 @@ nets have their own arrival at the driver's port.
      - engine, fetch, output stage and denoise blender, frame controller
      - 604
      - several state bits joined behind their flops, waited for only to
-       start a frame. The blender's leaves its port 421 ps after its
-       register's clock, and the engine's 371 ps
+       start a frame. The blender's leaves its port 414 ps after its
+       register's clock, and the engine's 352 ps
    * - ``out_fc_eof``, ``out_fc_idle``
      - top-level gate, frame controller
      - 504, 704
@@ -900,16 +911,17 @@ Hold
 ~~~~
 
 The minimum input and output delays count from the same register as the
-maximum delays. At BC no output of a unit changes earlier than 55 ps after the
-clock of its register (the statistics fork, ``make pnr``), and the minimum
+maximum delays. At BC no output of a unit changes earlier than 75 ps after the
+clock of its register (the engine's ``eng_snap``, ``make pnr``), and the minimum
 delay takes 50 ps of that. A driver must hold its outputs that long, and a
 receiver may rely on it, so hold repair pads only the paths that are short
 against the skew within a unit. A fixed minimum delay cannot do the same,
-because the insertion at WC is about twice that at BC (269 ps against 137 ps
+because the insertion at WC is about twice that at BC (215 ps against 111 ps
 in the engine, ``make pnr``). Such a figure either pads every input path at WC
-or leaves short paths unrepaired at BC. Hold is repaired with 5 ps to spare
-(``HOLD_SLACK_MARGIN``), because the detailed route moves a few output paths
-that global routing left at a slack of zero. The hold buffers of every unit
+or leaves short paths unrepaired at BC. Hold is repaired against the 15 ps of
+hold uncertainty with 5 ps more to spare (``HOLD_SLACK_MARGIN``), because the
+detailed route moves a few output paths that global routing left at a slack of
+zero. The hold buffers of every unit
 are given in `Unit figures`_.
 
 The few gates of the top level itself are not laid out: the choice of the
@@ -918,18 +930,17 @@ end-of-frame and idle signals and the constant outputs.
 
 ``make pnr`` runs the units two at a time on two cores each (``PNR_STREAMS``,
 ``PNR_CORES``), the denoise blender first, and ``PNR_UNITS`` selects units.
-Each routed netlist is then proved equivalent to the unit's RTL. Twelve units
-took 20 minutes of wall time in this way, on an eight-core machine that other
-jobs shared. The writeback, and the frame controller and the register file
-after the HDR merge was added, were laid out again after their last change,
-with ``PNR_UNITS`` or ``PNR_UNIT`` naming them. The HDR merge itself is not
-laid out yet.
+Each routed netlist is then proved equivalent to the unit's RTL. Eleven units
+took 11 minutes of wall time in this way, on an eight-core machine that other
+jobs shared. The statistics unit, the frame controller and the writeback were
+laid out after their last change, with ``PNR_UNITS`` naming them. The HDR merge
+itself is not laid out yet.
 
 Unit figures
 ~~~~~~~~~~~~
 
 Every figure below was measured by ``make pnr``. Slacks and insertion are in
-picoseconds. The cells and the synthesis slack come from the unit's
+picoseconds, and the slacks are those left after the clock uncertainty. The cells and the synthesis slack come from the unit's
 slow-corner synthesis, the slack by the layout estimate. The hold buffers are
 those that hold repair left in the routed unit. The insertion is the clock's
 arrival at the latest register at WC and at the earliest at BC.
@@ -940,20 +951,20 @@ arrival at the latest register at WC and at the earliest at BC.
    "Unit", "Cells", "Synthesis slack", "Setup WC", "Hold WC", "Setup
    BC", "Hold BC", "Hold buffers", "Insertion WC", "Insertion BC", "Unrouted
    nets", "Router violations", "Equivalence"
-   "mixture engine", "63,661", "15", "168.5", "40.8", "289.8", "6.8", "4,251", "268.6", "136.8", "0", "0", "proved"
-   "frame controller", "48,853", "75", "147.1", "48.6", "278.0", "7.1", "4,087", "261.1", "135.2", "0", "0", "proved"
-   "denoise blender", "45,204", "77", "150.3", "46.4", "287.9", "8.5", "669", "427.6", "202.6", "0", "0", "proved"
-   "statistics", "31,783", "51", "182.0", "37.3", "297.0", "14.5", "484", "184.0", "91.7", "0", "0", "proved"
-   "statistics fork", "28,907", "237", "275.1", "50.6", "345.1", "5.6", "37", "166.4", "81.7", "0", "0", "proved"
-   "illumination tracker", "28,436", "62", "223.6", "48.2", "321.1", "11.4", "13", "155.2", "79.0", "0", "0", "proved"
-   "model writeback", "25,347", "0", "46.0", "30.0", "233.4", "11.9", "1,155", "177.8", "89.4", "0", "0", "proved"
-   "model fetch", "20,063", "216", "253.5", "36.4", "436.3", "17.6", "111", "270.3", "135.8", "0", "0", "proved"
-   "mask morphology", "17,980", "30", "82.3", "30.4", "247.7", "6.9", "1,006", "214.2", "110.8", "0", "0", "proved"
-   "register file", "18,221", "19", "62.7", "46.9", "242.0", "6.4", "1,104", "170.6", "87.1", "0", "0", "proved"
-   "shadow classifier", "8,471", "7", "103.0", "62.6", "257.6", "8.3", "55", "165.4", "84.1", "0", "0", "proved"
-   "output stage", "685", "48", "195.9", "44.1", "306.4", "17.5", "2", "75.8", "35.7", "0", "0", "proved"
-   "mask fork", "281", "94", "184.8", "34.4", "301.8", "19.4", "0", "70.9", "31.9", "0", "0", "proved"
-   "reset synchronizer", "5", "262", "270.0", "33.0", "342.7", "8.9", "0", "26.4", "11.7", "0", "0", "proved"
+   "mixture engine", "63,704", "2", "117.6", "30.9", "250.5", "9.6", "6,404", "215.3", "111", "0", "0", "proved"
+   "frame controller", "48,926", "14", "82.2", "37.7", "233.5", "10.4", "10,912", "268.3", "132.5", "0", "0", "proved"
+   "denoise blender", "45,837", "29", "114.7", "43.1", "241.1", "5.7", "1,983", "417", "209.9", "0", "0", "proved"
+   "statistics", "32,272", "24", "130.4", "29.1", "252.2", "8.7", "1,213", "173.1", "88.8", "0", "0", "proved"
+   "statistics fork", "28,863", "202", "184.3", "38.5", "280.1", "8.5", "184", "160.3", "78.5", "0", "0", "proved"
+   "illumination tracker", "28,331", "17", "143.8", "34.4", "264.6", "13.2", "73", "160.4", "81.1", "0", "0", "proved"
+   "model writeback", "25,353", "28", "43.8", "17.7", "208.7", "5.1", "700", "187.3", "72.1", "0", "0", "proved"
+   "model fetch", "19,806", "210", "167.4", "40.2", "350.9", "9.8", "448", "281.6", "132.8", "0", "0", "proved"
+   "register file", "18,209", "25", "41.7", "31.8", "212.3", "7.9", "4,516", "174.1", "89.4", "0", "0", "proved"
+   "mask morphology", "17,971", "35", "59.5", "33.4", "220.2", "10.9", "835", "189.7", "76.7", "0", "0", "proved"
+   "shadow classifier", "8,467", "8", "76.5", "37.5", "227.6", "14.7", "200", "166.7", "65.1", "0", "0", "proved"
+   "output stage", "685", "92", "158.5", "27", "270.9", "12.4", "30", "75.1", "33.2", "0", "0", "proved"
+   "mask fork", "281", "62", "150", "19.2", "266.4", "10.1", "29", "69.9", "31.3", "0", "0", "proved"
+   "reset synchronizer", "5", "227", "196.3", "18.2", "288.6", "11.7", "2", "25.9", "11.5", "0", "0", "proved"
 
-The worst setup slack of the morphology, 82.3 ps at WC, is on its idle flag,
+The worst setup slack of the morphology, 59.5 ps at WC, is on its idle flag,
 which the top level leaves open.

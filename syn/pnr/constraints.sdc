@@ -34,8 +34,8 @@ set wire_delay 150
 
 # Registered launch at WC: clock to output, the wire to the port, a port
 # buffer, and the skew between the launching register and the one that the
-# delays count from. The slowest such output measured takes 338 ps, through a
-# compare behind its flops, and the skew is under 25 ps.
+# delays count from. The slowest such output measured takes 322 ps, from the
+# register file (regs_hdr_cfg).
 set launch_delay 404
 
 # Registered capture at WC: a port buffer, the fanout of an input to both
@@ -49,7 +49,7 @@ set block_delay 700
 # a gate of the top level between two units
 set glue_delay 100
 
-# Hold at BC: no output measured changes earlier than 55 ps after the clock of
+# Hold at BC: no output measured changes earlier than 75 ps after the clock of
 # its register. A driver must hold its outputs that long and a receiver may
 # rely on it, so hold repair pads only paths that are short against the skew
 # within the unit.
@@ -149,7 +149,7 @@ arrive_in $capture_arrival {fc_eng_valid fc_eng_pix fetch_eng_valid fetch_eng_re
 
 # The idle flags join several state bits behind their flops, and the frame
 # controller waits for them only to start a frame, so they get 200 ps more.
-# The blender's leaves its port 421 ps after the clock of its register.
+# The blender's leaves its port 414 ps after the clock of its register.
 set idle_arrival [expr {$launch_delay + 200}]
 arrive_out $idle_arrival {eng_fc_idle fetch_fc_idle out_fc_idle denoise_idle}
 arrive_in $idle_arrival {eng_fc_idle fetch_fc_idle}
