@@ -1398,3 +1398,20 @@ cases of ``dv/top/KNOWN_FAILING``, which failed their backlog check alone,
 with 1.000 beats per ready clock on every output line. ``top-seeds`` ran
 start seeds 1 to 5 of its 24, and seeds 6 to 24 were not run, because of run
 time.
+
+The ``top_done_idle_start_*`` cases read DONE_COUNT at ``T``, and the
+harness bounds the first term of ``T`` by the pixels of the last 4,096 kept
+beats rather than those still in the FIFO, so ``T`` is 25,000 to 28,000
+clocks where the block needs at most 703. With HDR on, ``T`` counts from the
+last beat of either stream, and the long stream ends about 3,700 clocks after
+the held short start of frame. These four cases are also the only top-level
+cases that reach the frame controller's cut on a held start of frame, and no
+cover point names it, because it needs the source to stop inside a pair.
+
+``top_write_error_cut_64x32`` and ``top_write_error_cut_66x32`` pick the
+failed burst by its number, on the layout of one 1 KB burst per line at base
+0. The log names the records and lines of the failed burst, but the case does
+not assert that it is the cut frame's last one.
+
+``make top-seeds`` still takes a case listed in ``dv/top/KNOWN_FAILING`` as
+known whatever it fails, because only the case runner reads the named check.
