@@ -1296,11 +1296,9 @@ and submodules that their fault does not reach, and give wide registers to
 the word-level solver (M27's ``snap_q``, M42's ``cfg_shadow_d``), and the
 proof of M19 forms one partition per net.
 
-The runs below were made on fresh clones of the final tree with an empty
-HOME on one eight-core machine. The two-core run was pinned to cores 0 and 1
-while other work used the other six, the six-core run among it from the
-two-core run's 22nd to its 54th minute. The eight-core run had the machine to
-itself.
+The run below was made on a fresh clone of the final tree with an empty HOME
+on one eight-core machine, while a gate-level simulation of one case used a
+core beside it for its first ten minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1308,19 +1306,14 @@ itself.
    * - Command
      - Wall time
      - CPU time (user and system)
-   * - ``taskset -c 2-7 .ci/run`` (six cores)
-     - 32 minutes 20 seconds, passed
-     - 9,597 s
-   * - ``taskset -c 0,1 .ci/run`` (two cores)
-     - 74 minutes 26 seconds, passed
-     - 8,618 s
-   * - ``taskset -c 0-7 .ci/run`` (eight cores)
-     - 27 minutes 0 seconds, passed
-     - 8,846 s
+   * - ``.ci/run`` (eight cores)
+     - 21 minutes 41 seconds, passed
+     - 9,692 s
 
-The two-core run misses the half hour that the requirements aim at, because
-``make ci`` needs 8,600 to 9,600 CPU seconds. The CPU seconds per target of
-the six-core run:
+``make ci`` needs about 9,700 CPU seconds, so on two cores it takes more than
+80 minutes and misses the half hour that the requirements aim at. No run on
+two cores was made of this tree. The CPU seconds per target of the
+eight-core run, as ``cpu_table.py`` printed them:
 
 .. list-table::
    :header-rows: 1
@@ -1328,32 +1321,33 @@ the six-core run:
    * - Target
      - CPU seconds
      - Largest parts
-   * - ``mutants``
-     - 2,936
-     - rows with their baselines 1,441, ``mutant-equiv-m22`` 638,
-       ``mutant-equiv-m27`` 419
-   * - ``formal``
-     - 2,565
-     - ``model_dma_joint.prove`` 578, ``writeback.bmc`` 426,
-       ``model_dma_joint.buffer`` 294
    * - ``test``
-     - 1,976
-     - ``test-top`` 1,642
-   * - ``formal-faults``
-     - 1,292
-     -
+     - 3,123
+     - ``test-top`` 2,756, ``noise-top`` 105
+   * - ``mutants``
+     - 2,426
+     - rows with their baselines 1,471, ``mutant-equiv-m42`` 374,
+       ``mutant-equiv-m27`` 317, ``mutant-equiv-m22`` 104
+   * - ``formal``
+     - 1,947
+     - ``model_dma_joint.prove`` 461, ``writeback.bmc`` 332,
+       ``model_dma.short`` 223, ``model_dma_joint.buffer`` 189
    * - ``coverage``
-     - 785
-     - the cases 639, the coverage build 137
+     - 1,151
+     - the cases 1,008, the coverage build 144. The table printed the
+       target as missing, with four of its 32 recipes not run in it, and
+       counted these two recipes in the total
+   * - ``formal-faults``
+     - 998
+     -
    * - ``lint``, ``elab``
-     - 9
+     - 6
      -
    * - whole run, make included
-     - 9,580
-     -
+     - 9,680
 
-The largest top-level case is ``top_blank_min_3840x32``, 123 CPU seconds in
-``test-top`` and 62 on the coverage build. The top-level harness is built at
+The largest top-level case is ``top_blank_min_3840x32``, 180 CPU seconds in
+``test-top`` and 64 on the coverage build. The top-level harness is built at
 -O2, because -O3 built more slowly and ran no faster.
 
 Limits
